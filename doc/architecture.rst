@@ -1,0 +1,296 @@
+Herberton-BDT microarchitecture
+===============================
+
+The block is one clock domain at 360 MHz. Pixels enter the ingress, which
+checks lines and frames, subtracts the pedestal and addresses tiles. The
+moments unit sums each tile's moments exactly and emits one moment token per
+tile as the tile's last line passes. The feature engine turns each token into
+a 32-feature vector, using the tile's history. The scorer queues vectors and
+runs them through 16 tree lanes in lockstep, the ensemble sums the leaves and
+decides, the trigger unit times the pin and the recorder writes records. The
+model store loads models into the lanes' memories and scrubs them. The
+injector can replace the feature engine's output with vectors read from
+memory. ``hbd_regs`` holds every register and counter.
+
+::
+
+   s_axis --> ingress --> moments --> features --> scorer --> ensemble --> recorder --> m_axi_aw/w/b
+                 |           |      (history)       ^  ^          |
+                 |           |                      |  |          +--> trigger --> trigger_o
+                 |           +-- release            |  |
+                 +-- sof_req --> regs, model_store -+  +-- injector <-- axi_rd <-- m_axi_ar/r
+                                      | maintenance port    ^
+                                      +--> lane memories    | loader
+                                                 model_store
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - job
+   * - ``hbd_top``
+     - wiring, reset synchronizer
+   * - ``hbd_regs``
+     - APB4 slave, shadow and live sets, commands, counters, interrupts, timestamp, frame number, frame context
+   * - ``hbd_ingress``
+     - line and frame checks, pixel processing, tile addressing, frame flags
+   * - ``hbd_moments``
+     - per-beat products, segment sums, fold pipeline, band accumulators, token emission
+   * - ``hbd_features`` with ``hbd_history``
+     - feature schedule over two ``hbd_mul_wide``, one ``hbd_div``, one ``hbd_log2`` and adders
+   * - ``hbd_scorer`` with ``hbd_tree_lane``
+     - feature queue, lockstep issue, per-level node memories, SECDED decode
+   * - ``hbd_ensemble``
+     - class sums, margins, winners, persistence, validity, vector FIFO
+   * - ``hbd_trigger``
+     - L-cycle timer and pulse
+   * - ``hbd_model_store``
+     - bank states and counts, swap, loader with CRC-32, scrubber, maintenance port
+   * - ``hbd_axi_rd``
+     - AXI4 read master for the loader and the injector
+   * - ``hbd_injector``
+     - injected frames from memory
+   * - ``hbd_recorder``
+     - record assembly, buffer, ring pointers, AXI4 write master
+   * - wrappers
+     - ``hbd_rst_sync``, ``hbd_ram_sp``, ``hbd_ram_1r1w``, ``hbd_fifo``, ``hbd_secded_enc``, ``hbd_secded_dec``, ``hbd_crc32``
+
+All widths, token layouts and the latency come from ``rtl/include/hbd_params.vh``.
+Register offsets come from ``rtl/include/hbd_regs.vh``. The per-beat bus and the
+slot-result stream, each private to one pair of units, are laid out in
+``hbd_pixel.vh`` and ``hbd_score.vh``.
+
+Token streams
+-------------
+
+After the ingress every unit passes in-order token streams with a 2-bit kind:
+``TOK_SOF`` carries the frame context, ``TOK_TILE`` one tile, ``TOK_EOF`` the
+frame end. A frame in a stream is one SOF token, its tile tokens in index
+order and one EOF token, and frames never interleave. The EOF payload holds
+``EOF_ACCEPTED``, ``EOF_BANK``, ``EOF_BANK_VALID`` and ``EOF_INJECTED``, so the
+units after the lanes can release the bank without keeping the context.
+
+The frame context (``CTX_*`` fields) holds the frame number, the timestamp,
+the model ID, the base scores, the class count and the bank latched at the
+start of frame, the injected, history-reset and clear-persistence flags, and a
+snapshot of every configuration value used after the ingress (log2 T,
+``TILES_X``, the tile count, the class thresholds, k, n, the record mode and
+the trigger width). Units after the ingress read only this snapshot, because
+frame f's last band is still being scored after frame f+1 has started and
+applied new registers.
+
+A frame that is discarded before its first tile token left the moments unit
+emits nothing. The moments unit sends the SOF token just before the frame's
+first tile token, so every frame in a stream spans at least T lines and
+control tokens arrive at most twice per 1,024 cycles whatever the sensor does.
+A frame discarded later gets an EOF token with ``EOF_ACCEPTED`` low. The
+moments unit reports a frame that ended without a token on
+``mom_release_valid`` with its bank, and keeps that frame's history-reset and
+clear-persistence flags, ORing them into the next SOF token it sends.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stream
+     - signals
+     - flow control
+   * - ingress to moments
+     - ``ing_beat_valid``, ``ing_beat`` (``hbd_pixel.vh``), ``ing_ctx_valid``, ``ing_ctx``
+     - none
+   * - moments to features
+     - ``mom_valid``, ``mom_kind``, ``mom_tile``, ``mom_data`` (``MOM_*`` layout for tiles, context for SOF, ``EOF_*`` bits)
+     - none, at most one tile token every 16 cycles
+   * - features to scorer
+     - ``ft_valid``, ``ft_kind``, ``ft_tile``, ``ft_data`` (``FTOK_*``: 768-bit vector, 32 default flags)
+     - none, at most one tile token every 16 cycles
+   * - injector to scorer
+     - ``inj_valid``, ``inj_ready``, ``inj_kind``, ``inj_tile``, ``inj_data`` (as ``ft_*``)
+     - valid and ready, tile tokens at least 16 cycles apart
+   * - scorer to ensemble
+     - ``sr_valid``, ``sr_data`` (``hbd_score.vh``)
+     - none
+   * - ensemble to recorder
+     - ``er_valid``, ``er_kind``, ``er_data`` (``ER_*``)
+     - none, tile results at least 16 cycles apart
+
+The feature and injector streams never carry tokens at the same time,
+because injection starts only once the pixel path is empty and pixel frames
+that start during injection are dropped. The scorer asserts this.
+
+Start of frame
+--------------
+
+A frame start, pixel (``ing_sof_req``) or injected (``inj_sof_req``), is a
+one-cycle request, never both in one cycle. In the cycle of the request
+``hbd_regs`` takes a pending apply and ``hbd_model_store`` resolves a pending
+swap and latches the frame's bank. One cycle later the model store presents
+``ms_sof_*`` (bank, bank valid, model ID, base scores, class count). Two
+cycles after the request ``hbd_regs`` presents ``reg_ctx_valid`` and
+``reg_ctx``: the frame number, the timestamp, the model fields and the
+configuration snapshot, with the three flags zero. The live ``cfg_*`` values
+for the ingress are stable from then until the next request. The requester
+ORs in its flags and forwards the context.
+
+The ingress registers the port beat at the edge that transfers it and raises
+``ing_sof_req`` in the next cycle. ``hbd_regs`` sets its apply and swap pending
+bits and raises its one-cycle command pulses (``reg_load_cmd``,
+``reg_inj_cmd``) in the cycle after the APB access edge as well. A write and a
+``tuser`` beat at the same edge therefore meet in the same cycle, which gives
+the outcomes in the interface specification: the apply and the swap are
+taken, the load is targeted after the swap and the frame is dropped for
+injection.
+
+Bank counts
+-----------
+
+Each bank has a count of the frames that hold it. It rises with a frame start
+whose bank is valid and falls when the frame's EOF token leaves the lanes
+(``sr_eof_valid``) or when the frame ends with no token (``mom_release_valid``).
+A RETIRING bank with a zero count becomes EMPTY, checked in the swap cycle
+too. Counting from the start of frame matters, because frame f's first tile
+token can leave the moments unit after frame f+1 has started (a single band
+that ends on the frame's last line), and a count taken at the token would let
+the loader write a bank that frame f is about to read. The loader writes only
+a LOADING bank, so a bank with a non-zero count is never written.
+
+Lanes and memories
+------------------
+
+Tree i lives in lane i mod ``LANES`` at slot i / ``LANES``. Each lane has one
+stage group per level and one for the leaves. The group for level d reads
+word (bank, slot, node) of its own memory of 2 x ``SLOTS`` x 2^d words of 39
+bits, corrects it, selects the feature and compares. The scorer issues one
+slot of the current tile to all lanes each cycle, so a tile takes
+``SLOTS = TREES / LANES`` cycles, and hands the tile's vector to the ensemble
+with the last slot.
+
+The model store reaches the lane memories through one maintenance port
+(``mnt_req_*``): a write stores four code words into the four lanes of one
+group at one level and address (the loader writes a beat this way, and the
+scrubber uses a one-lane mask), and a read returns one lane's raw code word
+on ``mnt_rsp_*`` a fixed number of cycles later. The scorer accepts a request
+only in a cycle in which the addressed level has no evaluation, so a lane
+read always goes first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - words x bits (default)
+     - count
+     - ASAP7 shape
+   * - node level d, per lane
+     - 2 x 16 x 2^d x 39, d = 0 to 5
+     - 96
+     - level 0 and 1 on register-file macros, 2 to 5 on fakeram7 2048x39
+   * - leaves, per lane
+     - 2,048 x 39
+     - 16
+     - fakeram7 2048x39
+   * - history
+     - 576 entries, split by field
+     - 5
+     - register-file and SRAM shapes
+   * - record buffer
+     - 144 x 128 (9 records)
+     - 1
+     - fakeregfile 128x64, tiled
+   * - band accumulators
+     - 8 x about 600 bits
+     - 1
+     - flops
+
+Latency budget
+--------------
+
+L is counted from the edge that transfers the frame's last beat. The
+budgets are fixed in ``hbd_params.vh`` and an assertion in the trigger
+unit's checker fails when a decision arrives later than L.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - budget (cycles)
+   * - ingress, segment close and fold (``LAT_FRONT``)
+     - 32
+   * - feature engine and history (``LAT_FEAT``)
+     - 160
+   * - feature queue (``LAT_QUEUE``)
+     - 4
+   * - scorer issue, worst band (``LAT_ISSUE`` = 8 x SLOTS)
+     - 128
+   * - lane pipeline (``LAT_LANE`` = 3 x (DEPTH + 1) + 4)
+     - 25
+   * - ensemble and decision (``LAT_ENS``)
+     - 24
+   * - margin
+     - 16
+   * - total L at the default build
+     - 389
+
+The issue budget covers the worst band. Tiles reach the scorer at least 16
+cycles apart and each takes SLOTS cycles, so the last tile of a band of eight
+finishes at most 7 x max(0, SLOTS - 16) + SLOTS cycles after it arrives,
+which is below 8 x SLOTS.
+
+Timing budget
+-------------
+
+At 2.78 ns a stage holds one 16x16 multiply or one carry chain of up to 64
+bits. Accumulators wider than 32 bits are split with a registered carry, the
+multiplier compresses partial products in carry-save form, and the divider
+splits its remainder subtraction so that no stage holds an 88-bit chain. A
+node read, correction, feature select and compare take three cycles per
+level.
+
+Unit boundary rules
+-------------------
+
+These rules sit between units and are not visible at the ports.
+
+- ``ing_sof_req`` is a pulse in the cycle after the edge that transfers a
+  ``tuser`` beat, for a frame that is not dropped for injection. For a
+  dropped frame ``ev_inj_drop`` pulses in that cycle instead. ``hbd_regs``
+  counts the frame number on either.
+- The ingress latches the live ``cfg_*`` values into its own frame registers
+  at ``reg_ctx_valid``, because the beats of the previous frame can still be
+  in its pipeline when an apply changes the live set.
+- ``reg_apply_geom`` pulses with ``reg_ctx_valid`` when that frame's apply
+  changed the grid. The frame is flagged for history reset and the pending bit
+  is set. ``reg_hist_clr`` pulses in the cycle after a ``CTRL.HIST_CLR`` write
+  and only sets the pending bit. ``hist_reset_done`` pulses when a flagged
+  accepted EOF token reaches the history unit and clears it, unless it is set
+  again in the same cycle.
+- ``inj_exit`` pulses when an injection ends, and the ingress flags the next
+  pixel frame it opens with clear persistence.
+- ``ing_last_beat`` pulses exactly ``ING_ACCEPT_DLY`` cycles after the edge
+  that transfers an accepted pixel frame's last beat. The trigger unit sets
+  ``trigger_o`` at edge e0 + L from it.
+- ``dec_valid`` pulses once per decided frame, with ``dec_trigger`` (the frame
+  triggers), ``dec_injected`` and ``dec_trig_width``. ``ens_eof_valid`` pulses
+  for every EOF token leaving the ensemble, accepted or not, with
+  ``ens_eof_injected``.
+- The injector counts pixel frames in flight: up on ``ing_sof_req``, down on
+  ``mom_release_valid`` and on a pixel ``ens_eof_valid``. It starts when
+  injection is requested, no pixel frame is open (``ing_in_frame`` low) and
+  the count is zero.
+- ``rec_free`` is the number of record-buffer entries the recorder can still
+  accept. The injector issues a tile vector only when the records of every
+  vector it has in flight, plus the frame record, fit.
+- ``sc_ecc_corr_cnt`` and ``sc_ecc_uncorr_cnt`` are per-cycle counts of lane
+  evaluations (one tree slot of one lane) that corrected a word or found an
+  uncorrectable one. ``sc_derr_valid`` with ``sc_derr_bank`` marks the bank
+  corrupt. ``ev_ecc_corr_scrub`` and ``ev_ecc_uncorr_scrub`` are the
+  scrubber's pulses. ``hbd_regs`` adds all of them to the ECC counters.
+- ``reg_swap_pend`` is the pending swap bit. ``ms_swap_taken`` clears it in
+  the cycle after the start of frame that took it.
+- The read master's clients ask for a transfer of ``rd_req_beats`` beats from
+  ``rd_req_addr``. The master splits it into bursts of at most 16 beats that
+  never cross 4 KB and returns the beats in order on ``rd_rsp_*`` with
+  ``rd_rsp_err`` for a beat with a non-OKAY response and ``rd_rsp_last`` on
+  the transfer's last beat. ``rd_abort`` stops the transfer, and beats of
+  bursts already issued are then drained and dropped.

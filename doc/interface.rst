@@ -1,0 +1,920 @@
+Herberton-BDT interface specification
+=====================================
+
+Herberton-BDT takes an EUV sensor's pixel stream, sums exact raster moments
+over a grid of square tiles, turns every tile into 32 fixed-point features,
+scores them with a boosted tree ensemble and raises ``trigger_o`` a fixed
+number of cycles after the frame's last beat. A 256-byte record of each
+decision is written into a ring in system memory. Models and injected feature
+vectors are read from memory. Software controls the block through APB.
+
+This document is everything seen at the ports and registers. A testbench and
+a reference model can be written from it alone.
+
+Build parameters
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - range
+     - meaning
+   * - ``PIXEL_W``
+     - 16
+     - 12 to 16
+     - pixel bits used from each 16-bit lane
+   * - ``TILE_MAX``
+     - 512
+     - 64 to 1024, power of two
+     - largest tile side
+   * - ``LANES``
+     - 16
+     - 4, 8, 16
+     - tree lanes
+   * - ``TREES``
+     - 256
+     - 64 to 512, power of two, multiple of ``LANES``, ``TREES/LANES`` at most 128
+     - trees in a model
+   * - ``DEPTH``
+     - 6
+     - 4 to 8
+     - tree depth (levels of internal nodes)
+
+Fixed: 32 features, 4 classes, at most 8 tiles across and 64 tiles in a frame.
+We ship three builds, each with an ``rtl/*.f`` list:
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - PIXEL_W
+     - TILE_MAX
+     - LANES
+     - TREES
+     - DEPTH
+     - L (cycles)
+   * - default
+     - 16
+     - 512
+     - 16
+     - 256
+     - 6
+     - 389
+   * - small
+     - 12
+     - 64
+     - 4
+     - 64
+     - 4
+     - 383
+   * - large
+     - 16
+     - 1024
+     - 4
+     - 512
+     - 8
+     - 1291
+
+Latency
+~~~~~~~
+
+The latency L is a build constant::
+
+   L = 32 + 160 + 4 + 8 * (TREES / LANES) + (3 * (DEPTH + 1) + 4) + 24 + 16
+
+It is readable in ``BUILD1``. Let edge e0 be the rising clock edge at which the
+last beat of an accepted pixel frame is transferred. When the frame triggers,
+``trigger_o`` is set by edge e0 + L and cleared by edge e0 + L + TW, where TW
+is the frame's trigger width, so a monitor that samples at rising edges sees it
+high at edges e0 + L + 1 to e0 + L + TW. L depends on nothing but the build.
+
+Ports
+-----
+
+Every port is synchronous to ``clk``. ``rst_n`` is asynchronous and active low.
+It is released inside the block through a two-flop synchronizer, so the block
+ignores its inputs for the first three edges after release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - function
+   * - ``clk``
+     - in
+     - 1
+     - core clock, 360 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``s_axis_tvalid``
+     - in
+     - 1
+     - beat valid
+   * - ``s_axis_tready``
+     - out
+     - 1
+     - always 1 (also during reset)
+   * - ``s_axis_tdata``
+     - in
+     - 64
+     - four pixels, pixel k in bits 16k+15:16k, k = 0 leftmost
+   * - ``s_axis_tuser``
+     - in
+     - 1
+     - first beat of a frame
+   * - ``s_axis_tlast``
+     - in
+     - 1
+     - last beat of a line
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``apb_paddr``
+     - in
+     - 12
+     - byte address, bits 1:0 ignored
+   * - ``apb_pwdata``, ``apb_pstrb``, ``apb_pprot``
+     - in
+     - 32, 4, 3
+     - write data, byte strobes (honored), protection (ignored)
+   * - ``apb_prdata``, ``apb_pready``, ``apb_pslverr``
+     - out
+     - 32, 1, 1
+     - read data, ready (always 1, no wait states), error
+   * - ``m_axi_ar*``
+     - out
+     - AXI4
+     - read address: ``araddr`` 32, ``arlen`` 8, ``arsize`` 3, ``arburst`` 2, ``arid`` 4, ``arcache`` 4, ``arprot`` 3
+   * - ``m_axi_r*``
+     - in/out
+     - AXI4
+     - read data: ``rdata`` 128, ``rresp`` 2, ``rlast``, ``rid`` 4, ``rready`` out
+   * - ``m_axi_aw*``
+     - out
+     - AXI4
+     - write address, fields as for reads
+   * - ``m_axi_w*``
+     - out
+     - AXI4
+     - write data: ``wdata`` 128, ``wstrb`` 16, ``wlast``
+   * - ``m_axi_b*``
+     - in/out
+     - AXI4
+     - write response: ``bresp`` 2, ``bid`` 4, ``bready`` out
+   * - ``trigger_o``
+     - out
+     - 1
+     - trigger pulse, registered
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt, OR of ``IRQ_STATUS & IRQ_ENABLE``, registered
+
+AXI4 subset
+~~~~~~~~~~~
+
+Both masters use ID 0, ``arsize``/``awsize`` 4 (16 bytes), INCR bursts,
+``arcache``/``awcache`` 4'b0011 and ``arprot``/``awprot`` 3'b000. Addresses are
+16-byte aligned, no burst is longer than 16 beats and none crosses a 4 KB
+boundary.
+
+- Read master: up to 4 bursts outstanding. Data is expected in order (one
+  ID). ``rready`` can be low. ``rid`` is ignored. A beat with ``rresp`` other
+  than OKAY is an error for the transfer it belongs to. ``rlast`` is not used
+  for counting.
+- Write master: one 16-beat burst per record and one burst at a time. The
+  write data can be presented before, with or after the address handshake.
+  ``wstrb`` is all ones. ``bready`` is high while a response is awaited. A
+  ``bresp`` other than OKAY fails the record. ``bid`` is ignored.
+
+Pixel stream
+------------
+
+The frame width W and height H (pixels) come from the live set. A line is W/4
+beats and ends with ``tlast``. A frame is H lines and starts with a beat that
+has ``tuser`` set. ``tvalid`` can drop at any time and for any length.
+
+The ingress counts the beat b in the line and the line y in the frame. A
+frame ends in one of four ways:
+
+- accepted: ``tlast`` on beat W/4 - 1 of line H - 1, its last beat;
+- short line: ``tlast`` on a beat b < W/4 - 1;
+- long line: beat W/4 - 1 without ``tlast``;
+- missing line: a ``tuser`` beat before the frame was accepted.
+
+A short or long line discards the frame on that beat. A ``tuser`` beat always
+starts a new frame, so a missing line discards the old frame and the same
+beat is beat 0 of line 0 of the new one. A ``tuser`` beat that also has
+``tlast`` is a short line of the new frame. Every beat after an accepted or
+discarded frame until the next ``tuser`` is stray: it is counted in
+``CNT_STRAY`` and dropped. A discarded frame is counted by its cause, raises
+``IRQ_DISCARD``, leaves history and persistence as they were and produces no
+decision and no record. It still increments the frame number.
+
+Pixel frames that start while injection is requested or running are dropped
+whole (see `Feature injection`_). Their beats are not checked, are not
+counted as stray, and each such frame is counted once in ``CNT_INJ_DROP``.
+
+Pixel processing
+----------------
+
+For each pixel, with p the low ``PIXEL_W`` bits of its lane (higher bits are
+ignored):
+
+- I = max(p - ``PEDESTAL``, 0);
+- saturated = (p >= ``SAT_LEVEL``);
+- bright = (I > ``BRIGHT_THR``).
+
+``PEDESTAL``, ``SAT_LEVEL`` and ``BRIGHT_THR`` are compared as 16-bit unsigned
+values, so a level above 2^PIXEL_W - 1 is never reached.
+
+Geometry
+--------
+
+The grid holds ``TILES_X`` by ``TILES_Y`` tiles of T x T pixels, T = 2^``TILE_LOG2``,
+with its top-left pixel at (``GRID_X0``, ``GRID_Y0``). Tile (c, r) covers
+x0 + cT <= x < x0 + (c+1)T and y0 + rT <= y < y0 + (r+1)T. Its index is
+r * TILES_X + c, and tiles leave in index order. Tile-local coordinates are
+u = x - x0 - cT and v = y - y0 - rT, both 0 to T - 1. Pixels outside the grid
+are checked for line length and otherwise ignored.
+
+A set is valid when every rule holds:
+
+- W and H are multiples of 4 from 64 to 4096;
+- ``TILE_LOG2`` is from 6 to log2 ``TILE_MAX``;
+- ``GRID_X0`` is a multiple of 4;
+- ``TILES_X`` is 1 to 8, ``TILES_Y`` is 1 to 64, and ``TILES_X * TILES_Y`` is at most 64;
+- x0 + ``TILES_X`` * T <= W and y0 + ``TILES_Y`` * T <= H;
+- W * H / 4 > L;
+- 1 <= k <= n <= 16 (``PERSIST``);
+- ``RECORD_MODE`` is 0, 1 or 2;
+- ``TRIG_WIDTH`` is 1 to 255.
+
+An apply with a set that breaks a rule is refused whole: the live set stays,
+``CNT_APPLY_REF`` counts it and ``IRQ_APPLY_ERR`` is raised. The reset set is
+valid (W = H = 256, T = 64, origin 0, 4 x 4 tiles).
+
+Moments
+-------
+
+For each tile and for two pixel sets, all pixels (A) and bright pixels (B),
+the block sums exactly:
+
+=========  ============
+moment     sum of
+=========  ============
+M00        I
+M10        u I
+M01        v I
+M20        u² I
+M11        u v I
+M02        v² I
+=========  ============
+
+It also keeps the bright count NB (bright pixels), the saturated count NS and
+the peak P = max I over the tile (0 for an all-zero tile). At the default
+build M00 is 34 bits and the second moments are 52 bits. The sums are never
+rounded or truncated.
+
+Features
+--------
+
+Every feature is a signed 24-bit two's-complement value with F fraction bits.
+A computed feature is RNE(v * 2^F), the exact real value v rounded once to the
+nearest integer with ties to even, then clamped to [-2^23, 2^23 - 1]. When an
+operand set is empty the feature takes its default and its flag is set, and no
+division or logarithm is computed for it. Flags leave in the record's
+``FFLAGS`` word (bit i for feature i).
+
+Notation: for set S, N = M00, mu20 = N M20 - M10², mu02 = N M02 - M01²,
+mu11 = N M11 - M10 M01 (all exact). T = 2^t. "prev" is the tile's entry of the
+most recent frame in its history and "min" is the smallest N_A over the
+non-empty entries of its history (see `History`_).
+
+.. list-table::
+   :header-rows: 1
+
+   * - slot
+     - name
+     - F
+     - value
+     - default (flag set) when
+   * - 0
+     - LOGFLUX_A
+     - 17
+     - log2 N_A
+     - -2^23 when N_A = 0
+   * - 1, 2
+     - CX_A, CY_A
+     - 22
+     - M10 / (N T), M01 / (N T)
+     - 2^21 (one half) when N_A = 0
+   * - 3, 4
+     - VARX_A, VARY_A
+     - 22
+     - mu20 / (N² T²), mu02 / (N² T²)
+     - 0 when N_A = 0
+   * - 5
+     - COV_A
+     - 22
+     - mu11 / (N² T²)
+     - 0 when N_A = 0
+   * - 6
+     - ELONG_A
+     - 22
+     - (mu20 - mu02) / (mu20 + mu02)
+     - 0 when N_A = 0 or mu20 + mu02 = 0
+   * - 7 to 13
+     - LOGFLUX_B to ELONG_B
+     - as 0 to 6
+     - slots 0 to 6 over the bright set
+     - as 0 to 6, with N_B
+   * - 14
+     - AREA_B
+     - 22
+     - NB / T² (exact)
+     - never
+   * - 15
+     - AREA_SAT
+     - 22
+     - NS / T² (exact)
+     - never
+   * - 16
+     - PEAK
+     - 0
+     - P
+     - never
+   * - 17
+     - FRAC_B
+     - 17
+     - log2 N_B - log2 N_A
+     - -2^23 when N_B = 0
+   * - 18
+     - DLOGFLUX
+     - 17
+     - log2 N_A - log2 N_A,prev
+     - 0 when N_A = 0, no history or prev empty
+   * - 19
+     - DLOGMIN
+     - 17
+     - log2 N_A - log2 min
+     - 0 when N_A = 0 or no non-empty entry
+   * - 20
+     - DPEAK
+     - 0
+     - P - P_prev
+     - 0 when no history
+   * - 21, 22
+     - DCX, DCY
+     - 22
+     - (M10 N_p - M10_p N) / (N N_p T), same with M01 (all set)
+     - 0 when N_A = 0, no history or prev empty
+   * - 23, 24
+     - OFFX_B, OFFY_B
+     - 22
+     - (M10_B N_A - M10_A N_B) / (N_A N_B T), same with M01
+     - 0 when N_B = 0
+   * - 25 to 31
+     - unused
+     - 
+     - 0
+     - never
+
+Every feature computed from divisions is correctly rounded. The logarithms
+come from a table-interpolated unit whose unrounded result lies within
+2^-29 of log2, so a log2 feature (slots 0, 7, 17, 18, 19) is correctly rounded
+except in rare near-tie cases, where it is 1 LSB off. Differences of
+logarithms are taken before rounding, from the unrounded values. A single
+bright pixel gives VARX_B = VARY_B = COV_B = 0 exactly and ELONG_B takes its
+default.
+
+History
+-------
+
+Each tile keeps the all-set N_A, M10_A, M01_A, P and the unrounded log2 N_A
+of the last 8 accepted pixel frames, with an empty bit where N_A = 0. The
+history advances only when a pixel frame is accepted. A discarded frame
+changes nothing. Injected frames neither read nor write it.
+
+A history reset is requested by ``CTRL.HIST_CLR`` or by an accepted apply that
+changes ``TILE_LOG2``, ``GRID_X0``, ``GRID_Y0``, ``TILES_X`` or ``TILES_Y``.
+It stays pending (``STATUS.HIST_PEND``) until a flagged frame is accepted.
+Every pixel frame that starts while it is pending is flagged (record flag
+``HIST_RESET``), reads no history (its temporal features take their
+defaults) and, when accepted, becomes the only frame in the history.
+
+Scoring
+-------
+
+A model holds ``TREES`` trees of depth ``DEPTH``. Tree i starts at node 0 of
+level 0. At node n of level d, with feature index f and signed 24-bit
+threshold h, the tree goes right when feature f > h and left otherwise, to
+node 2n + right of level d + 1. After ``DEPTH`` levels it reaches leaf n,
+which adds its signed 16-bit value to the score of its class. For each class
+c, score_c = base_c + sum of leaves of class c, exact. Trees a model does not
+use have zero leaves.
+
+Decision
+--------
+
+For each class c < ``CLASSES`` (from the model header) the margin is
+score_c - ``CLASS_THRc`` (exact, 33 bits). A tile's winner is the class with
+the largest margin, ties to the lower class. The frame's winner is the tile
+with the largest winning margin, ties to the lower tile index. The frame hits
+when that margin is >= 0.
+
+A decision is invalid when any tree evaluation of the frame read an
+uncorrectable word, when the frame started with no LIVE bank, or when the
+frame's bank is marked corrupt at the time its decision is made. Persistence
+keeps the hits of the last n decided frames (k and n from the frame's set).
+A frame with the clear-persistence flag empties it first. A decided frame
+enters it as a hit when it hits and is valid, and as a miss otherwise. The
+frame triggers when it hits, it is valid and at least k of the last n entries,
+its own included, are hits. Only accepted pixel frames drive ``trigger_o``.
+Injected frames are decided the same way, and their trigger flag appears in
+the record only.
+
+Model store
+-----------
+
+There are two banks. Each is EMPTY (0), LOADING (1), READY (2), LIVE (3) or
+RETIRING (4), shown in ``STATUS``. Both are EMPTY after reset.
+
+- ``CTRL.LOAD`` targets the bank that is not LIVE after any swap taken in the
+  same cycle. A READY target is overwritten. A RETIRING target is loaded once
+  no frame holds it. The target goes to LOADING. A load command while a load is
+  running is refused with ``LERR_BUSY`` and does not change either bank.
+- A load reads ``MODEL_LEN`` bytes from ``MODEL_ADDR``. It succeeds when the
+  header is correct, the length equals the image size of the build and the
+  CRC matches. The bank becomes READY, ``CNT_LOADS_OK`` and ``IRQ_LOAD_DONE``
+  follow and its corrupt bit clears. Otherwise the bank becomes EMPTY,
+  ``LOAD_STATUS`` holds the cause, and ``CNT_LOADS_ERR`` and ``IRQ_LOAD_ERR``
+  follow. The LIVE bank is never touched by a load.
+- ``CTRL.SWAP`` sets a pending swap (``STATUS.SWAP_PEND``). At the first start
+  of frame, pixel or injected, at which it is pending and a bank is READY, the
+  READY bank becomes LIVE for that frame, the old LIVE bank becomes RETIRING,
+  the pending bit clears and ``IRQ_SWAP`` is raised. A RETIRING bank becomes
+  EMPTY once no frame holds it.
+- A frame holds the bank that was LIVE at its start from that start until its
+  decision is made or it is discarded. Every frame is scored under exactly
+  one model.
+
+The scrubber reads one stored word every ``SCRUB_INTERVAL`` cycles (0 stops it)
+in cycles the lanes leave free, walking every word of each bank that is READY,
+LIVE or RETIRING. A correctable word is rewritten and counted in
+``CNT_ECC_CORR``. An uncorrectable word found by the scrubber or by a tree
+evaluation is counted in ``CNT_ECC_UNCORR`` and sets the bank's sticky corrupt
+bit, which only a successful load into that bank clears. Lane corrections are
+counted once per tree evaluation that corrected at least one word.
+
+Model image
+~~~~~~~~~~~
+
+An image is a sequence of 16-byte beats, little-endian (byte 0 of a beat at
+its lowest address). Header beats 0 to 3 hold sixteen 32-bit words:
+
+=====  ===========  =============================================
+word   field        rule
+=====  ===========  =============================================
+0      magic        0x4D444248 (bytes "HBDM")
+1      format       1
+2      trees        equal to ``TREES``
+3      depth        equal to ``DEPTH``
+4      classes      1 to 4
+5      model ID     any
+6-9    base 0 to 3  signed 24-bit value, sign-extended to 32 bits
+10-15  reserved     any
+=====  ===========  =============================================
+
+Then come the tree words in this order, for level d from 0 to ``DEPTH``
+(``DEPTH`` is the leaf level), node n from 0 to 2^d - 1 and tree i from 0 to
+``TREES`` - 1, four words a beat. The order depends only on ``TREES`` and
+``DEPTH``.
+
+- Node word: bits 4:0 feature index, bits 28:5 signed threshold, bits 31:29 zero.
+- Leaf word: bits 15:0 signed leaf, bits 17:16 class, bits 31:18 zero.
+
+The last beat holds in bits 31:0 the CRC-32 of every preceding byte of the
+image, and zero above. The CRC is that of IEEE 802.3 and zlib: polynomial
+0x04C11DB7, reflected input and output, initial value 0xFFFFFFFF, final XOR
+0xFFFFFFFF. An image is 16 * (4 + TREES * (2^(DEPTH+1) - 1) / 4 + 1) bytes,
+130,128 at the default build.
+
+``LOAD_STATUS`` causes: 1 magic or format, 2 trees or depth, 3 classes out of
+range or a base word that is not a sign-extended 24-bit value, 4 length, 5
+CRC, 6 read response error, 7 load refused while busy.
+
+Stored words carry a Hsiao (39,32) code. ``ECC_INJ`` arms a test fault: the
+next time the loader writes body word ``ECC_INJ_WORD`` (counting from 0 at the
+first tree word), it flips stored bit ``BIT_A`` of the 39-bit code word (bits
+31:0 data, 38:32 check bits), and also ``BIT_B`` when ``DOUBLE`` is set. The
+``ARM`` bit reads 1 until the fault is written.
+
+Records
+-------
+
+A record is 256 bytes, sixty-four 32-bit words, written as one 16-beat burst
+to ``RING_BASE + 256 * RING_WR``.
+
+=======  ======================================================
+word     contents
+=======  ======================================================
+0        bits 7:0 type (1 tile, 2 frame), 15:8 flags, 21:16 tile, 25:24 class
+1        frame number
+2, 3     timestamp, low and high
+4        model ID (0 with no model)
+5        bits 6:0 tiles in the frame, bit 8 bank
+6        feature default flags
+7        persistence history, bit 0 this frame (frame records)
+8-11     scores of classes 0 to 3, sign-extended
+12-15    zero
+16-47    features 0 to 31, sign-extended
+48-63    zero
+=======  ======================================================
+
+Flags: bit 0 injected, 1 invalid, 2 hit, 3 trigger, 4 history reset, 5 clear
+persistence, 6 uncorrectable word read, 7 no model. A tile record describes
+its tile (class and hit are the tile's winner, trigger is 0, invalid covers
+that tile's own evaluations and the frame's missing model). A frame record
+describes the frame and carries the winning tile's index, class, scores and
+features.
+
+``RECORD_MODE`` (from the frame's set): 0 a frame record for each frame that
+triggers, 1 a frame record for every decided frame, 2 a tile record for every
+scored tile and a frame record for every decided frame. Injected frames treat
+mode 0 as mode 1. Tile records of a frame that is discarded after some of its
+tiles were scored are still written, and no frame record follows them.
+
+The ring holds ``RING_SIZE`` slots and at most ``RING_SIZE - 1`` records.
+Hardware advances ``RING_WR`` after an OKAY write response. Software consumes
+records and advances ``RING_RD``. A record is dropped as overflow when, at
+the moment it is made, the record buffer (9 records) is full or the ring has
+no free slot counting records already buffered. A failed write is counted and
+the next record is written to the same slot. At every cycle
+``CNT_REC_MADE = CNT_REC_WRITTEN + CNT_REC_OVERFLOW + CNT_REC_FAILED + REC_INFLIGHT``
+(modulo 2^32). Software changes ``RING_BASE`` or ``RING_SIZE`` only while
+``STATUS.REC_BUSY`` is 0, and a write to either sets both pointers to 0.
+
+Feature injection
+-----------------
+
+``CTRL.INJECT`` replays ``INJ_FRAMES`` frames of ``INJ_TILES`` feature vectors
+from ``INJ_ADDR`` (16-byte aligned) in place of the feature engine. A vector is
+32 little-endian 32-bit words, feature i in word i as a sign-extended 24-bit
+value, and vectors follow each other with no gap, frame by frame. Bits 31:24
+of a word are ignored.
+
+- The pixel frame in progress when the request is written finishes normally.
+  A pixel frame whose ``tuser`` beat is transferred at or after the edge of
+  the request is dropped, and so is every pixel frame that starts until
+  injection ends.
+- Injection starts once the last pixel frame's decision has been made.
+  Injected frames take a frame number, a timestamp, a bank (a pending swap is
+  taken) and the live set at their start, like pixel frames, and carry the
+  injected flag.
+- The first injected frame and the first pixel frame after injection carry
+  the clear-persistence flag.
+- Injected frames bypass history and never drive ``trigger_o``. Vectors are
+  issued only when the record buffer has room for their records, so injected
+  records are not dropped for buffer space (the ring can still be full).
+- A read error aborts the injection. The injected frame in progress ends as
+  discarded, so it gets no decision and no frame record (tile records already
+  made are still written). ``INJ_STATUS.ERR`` and ``IRQ_INJ_ERR`` follow, and
+  pixel frames resume as after a normal end.
+- ``CTRL.INJECT`` while injection is active, or with ``INJ_FRAMES`` = 0 or
+  ``INJ_TILES`` outside 1 to 64, is refused with ``IRQ_INJ_ERR``.
+
+Registers
+---------
+
+Registers are 32 bits at the offsets below. Unlisted bits read 0 and ignore
+writes. An access to an unlisted offset, or a write to a read-only register,
+completes with ``PSLVERR`` and has no effect (reads return 0). Shadowed
+registers (S) read back the value written. Their live copy is read-only at
+the offset plus 0x100. The C header ``sw/hbd_regs.h`` gives every offset and
+field.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x48424454
+     - 
+   * - 0x004
+     - BUILD0
+     - RO
+     - build
+     - 7:0 PIXEL_W, 15:8 log2 TILE_MAX, 23:16 LANES, 31:24 DEPTH
+   * - 0x008
+     - BUILD1
+     - RO
+     - build
+     - 15:0 TREES, 31:16 L
+   * - 0x010
+     - CTRL
+     - W, reads 0
+     - 0
+     - 0 APPLY, 1 SWAP, 2 LOAD, 3 INJECT, 4 HIST_CLR, 5 CNT_CLR, 6 TS_LOAD
+   * - 0x014
+     - STATUS
+     - RO
+     - 0
+     - 0 APPLY_PEND, 1 SWAP_PEND, 2 HIST_PEND, 3 LOAD_BUSY, 4 INJ_ACTIVE, 5 IN_FRAME, 6 REC_BUSY, 10:8 bank 0 state, 14:12 bank 1 state, 16 bank 0 corrupt, 17 bank 1 corrupt
+   * - 0x018
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - see `Interrupts`_
+   * - 0x01C
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bits
+   * - 0x020
+     - LOAD_STATUS
+     - RO
+     - 0
+     - 3:0 cause of the last load (0 success), 8 its target bank
+   * - 0x024
+     - INJ_STATUS
+     - RO
+     - 0
+     - 15:0 frames injected by the current or last injection, 31 ERR
+   * - 0x028
+     - FRAME_NUM
+     - RO
+     - 0
+     - number given to the most recent frame start
+   * - 0x02C, 0x030
+     - MODEL_ID0, MODEL_ID1
+     - RO
+     - 0
+     - model ID of bank 0 and 1 (valid when READY, LIVE or RETIRING)
+   * - 0x040
+     - FRAME_W
+     - RW S
+     - 256
+     - 12:0
+   * - 0x044
+     - FRAME_H
+     - RW S
+     - 256
+     - 12:0
+   * - 0x048
+     - TILE_LOG2
+     - RW S
+     - 6
+     - 3:0
+   * - 0x04C, 0x050
+     - GRID_X0, GRID_Y0
+     - RW S
+     - 0
+     - 12:0
+   * - 0x054
+     - TILES_X
+     - RW S
+     - 4
+     - 3:0
+   * - 0x058
+     - TILES_Y
+     - RW S
+     - 4
+     - 6:0
+   * - 0x05C
+     - PEDESTAL
+     - RW S
+     - 0
+     - 15:0
+   * - 0x060
+     - SAT_LEVEL
+     - RW S
+     - 0xFFFF
+     - 15:0
+   * - 0x064
+     - BRIGHT_THR
+     - RW S
+     - 0xFFFF
+     - 15:0
+   * - 0x068 to 0x074
+     - CLASS_THR0 to 3
+     - RW S
+     - 0x7FFFFFFF
+     - 31:0 signed
+   * - 0x078
+     - PERSIST
+     - RW S
+     - 0x101
+     - 4:0 k, 12:8 n
+   * - 0x07C
+     - RECORD_MODE
+     - RW S
+     - 1
+     - 1:0
+   * - 0x080
+     - TRIG_WIDTH
+     - RW S
+     - 4
+     - 7:0 cycles
+   * - 0x090
+     - MODEL_ADDR
+     - RW
+     - 0
+     - 31:4 (3:0 read 0)
+   * - 0x094
+     - MODEL_LEN
+     - RW
+     - 0
+     - 31:0 bytes
+   * - 0x098
+     - SCRUB_INT
+     - RW
+     - 0
+     - 23:0 cycles per word, 0 off
+   * - 0x09C
+     - ECC_INJ
+     - RW
+     - 0
+     - 5:0 BIT_A, 13:8 BIT_B, 16 ARM, 17 DOUBLE
+   * - 0x0A0
+     - ECC_INJ_WORD
+     - RW
+     - 0
+     - 23:0 body word index
+   * - 0x0B0
+     - RING_BASE
+     - RW
+     - 0
+     - 31:8 (7:0 read 0)
+   * - 0x0B4
+     - RING_SIZE
+     - RW
+     - 0
+     - 15:0 slots
+   * - 0x0B8
+     - RING_WR
+     - RO
+     - 0
+     - 15:0 next slot to write
+   * - 0x0BC
+     - RING_RD
+     - RW
+     - 0
+     - 15:0 next slot software reads
+   * - 0x0C0
+     - INJ_ADDR
+     - RW
+     - 0
+     - 31:4
+   * - 0x0C4
+     - INJ_FRAMES
+     - RW
+     - 0
+     - 15:0
+   * - 0x0C8
+     - INJ_TILES
+     - RW
+     - 0
+     - 6:0
+   * - 0x0D0, 0x0D4
+     - TS_LOAD_LO, TS_LOAD_HI
+     - RW
+     - 0
+     - value loaded by ``CTRL.TS_LOAD``
+   * - 0x0D8
+     - TS_LO
+     - RO
+     - 0
+     - timestamp bits 31:0, and a read latches bits 63:32 into TS_HI
+   * - 0x0DC
+     - TS_HI
+     - RO
+     - 0
+     - latched bits 63:32
+   * - 0x200 to 0x244
+     - counters
+     - RO
+     - 0
+     - see `Counters`_
+   * - 0x248
+     - REC_INFLIGHT
+     - RO
+     - 0
+     - 4:0 records buffered or being written
+
+The timestamp is a 64-bit counter that counts every cycle from reset. After a
+``CTRL.TS_LOAD`` written at edge e it holds the loaded value in the cycle that
+follows e. A frame's timestamp is the value the counter holds in the cycle
+after the edge that transfers its ``tuser`` beat, so two frames' timestamps
+differ by the number of cycles between their ``tuser`` beats.
+
+The frame number starts at 0 after reset. Each frame start (every ``tuser``
+beat, including frames dropped for injection, and every injected frame)
+increments it and the frame takes the new value, so the first frame is 1.
+
+Interrupts
+~~~~~~~~~~
+
+``irq_o`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set.
+
+===  ===========  ==================================================
+bit  name         set when
+===  ===========  ==================================================
+0    TRIGGER      ``trigger_o`` rises
+1    DECISION     a frame's decision is made
+2    REC_DONE     a record is written with an OKAY response
+3    REC_OVF      a record is dropped as overflow
+4    REC_ERR      a record write fails
+5    LOAD_DONE    a load succeeds
+6    LOAD_ERR     a load fails or is refused
+7    ECC_CORR     a correctable word is counted
+8    ECC_UNCORR   an uncorrectable word is counted
+9    APPLY_ERR    an apply is refused
+10   DISCARD      a pixel frame is discarded
+11   INJ_DONE     an injection ends
+12   INJ_ERR      an injection is refused or aborted
+13   SWAP         a swap is taken
+===  ===========  ==================================================
+
+Counters
+~~~~~~~~
+
+Counters are 32 bits, wrap at 2^32 and are cleared together by
+``CTRL.CNT_CLR``. An event in the same cycle as the clear is counted, so the
+counter reads 1. The clear loads ``CNT_REC_MADE`` with ``REC_INFLIGHT`` so the
+record identity holds across it.
+
+======  ==================  ============================================
+offset  name                counts
+======  ==================  ============================================
+0x200   CNT_ACCEPTED        accepted pixel frames
+0x204   CNT_SHORT           frames discarded by a short line
+0x208   CNT_LONG            frames discarded by a long line
+0x20C   CNT_MISSING         frames discarded by a missing line
+0x210   CNT_STRAY           stray beats
+0x214   CNT_INJ_DROP        pixel frames dropped for injection
+0x218   CNT_APPLY_REF       refused applies
+0x21C   CNT_TRIGGERS        rises of ``trigger_o``
+0x220   CNT_REC_MADE        records made (written, dropped, failed or in flight)
+0x224   CNT_REC_WRITTEN     records written with OKAY
+0x228   CNT_REC_OVERFLOW    records dropped as overflow
+0x22C   CNT_REC_FAILED      record writes with an error response
+0x230   CNT_ECC_CORR        corrected evaluations and scrub corrections
+0x234   CNT_ECC_UNCORR      uncorrectable evaluations and scrub finds
+0x238   CNT_LOADS_OK        successful loads
+0x23C   CNT_LOADS_ERR       failed or refused loads
+0x240   CNT_INJECTED        injected frames decided
+0x244   CNT_DECIDED         decided frames, pixel and injected
+======  ==================  ============================================
+
+Requests that meet
+------------------
+
+A register write takes effect at the edge that completes its APB access (the
+edge at which ``psel``, ``penable`` and ``pready`` are high). "Same edge"
+below means that edge is also the one that transfers the named beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - ``CTRL.APPLY`` and a ``tuser`` beat
+     - An apply written at or before the edge of the ``tuser`` beat is taken by that frame. One written later waits for the next start of frame.
+   * - ``CTRL.SWAP`` on a frame's last beat
+     - The swap is only taken at a start of frame, so it is taken by the next frame (pixel or injected) if a bank is READY then.
+   * - ``CTRL.SWAP`` and a ``tuser`` beat
+     - Taken by that frame when written at or before the edge of the beat and a bank is READY.
+   * - ``CTRL.LOAD`` and a ``tuser`` beat with a swap pending
+     - The swap is resolved first. The load then targets the bank that is not LIVE after it, which is the old LIVE bank, now RETIRING, and the load waits until no frame holds it.
+   * - ``CTRL.INJECT`` and a ``tuser`` beat
+     - A frame whose ``tuser`` beat is transferred at the edge of the request or later is dropped.
+   * - ``RING_RD`` write and a record being made
+     - The recorder uses the value before the write for a record made in the cycle of the write edge, so such a record can be dropped as overflow although the write frees a slot.
+   * - W1C clear and the same status bit being set
+     - The bit stays set, so the new event is not lost.
+   * - ``CTRL.CNT_CLR`` and a counted event
+     - The counter reads 1 after the clear.
+   * - Scrub access and a loader write
+     - They never meet on a bank, because the scrubber only visits banks that are READY, LIVE or RETIRING and the loader only writes a LOADING bank. A scrub rewrite whose bank starts loading is dropped. On the shared memory port a tree evaluation goes first, then the loader, then the scrubber.
+   * - Load and injection reads
+     - Both share the read master. Their bursts interleave in a free order, and each sees its own data in order.
+   * - ``CTRL.HIST_CLR`` during a frame
+     - The frame in progress is not flagged. A frame whose ``tuser`` beat is transferred at or after the write edge is flagged, and so is every later one until a flagged frame is accepted.
+   * - ``CTRL.LOAD`` while a load runs
+     - Refused (``LERR_BUSY``), and the running load continues.
+   * - Shadow register write and an apply being taken
+     - A shadow written at or before the edge of the ``tuser`` beat that takes the apply is part of the applied set.

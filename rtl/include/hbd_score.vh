@@ -1,0 +1,3 @@
+// Slot result stream from hbd_scorer to hbd_ensemble.
+
+localparam integer SR_W = 1;
