@@ -1,0 +1,190 @@
+#ifndef HBD_REF_H
+#define HBD_REF_H
+
+/* Herberton-BDT transaction-level reference model.
+ *
+ * Create a handle with hbd_ref_new() for the build under test. Feed it, in
+ * edge order, what the testbench drives: every APB write (hbd_ref_apb_write),
+ * every transferred pixel beat (hbd_ref_beat) and every byte it places in
+ * system memory (hbd_ref_mem_write, hbd_ref_mem_error). When several happen
+ * at one edge, feed the APB write before the beat. Report the two events the
+ * model cannot time itself: the end of a load (hbd_ref_load_done) and the end
+ * of an injection (hbd_ref_inject_done). Take expected results with
+ * hbd_ref_pop_decision, hbd_ref_pop_trigger and hbd_ref_rec_write (once per
+ * write response seen on the AXI write port), and register values with
+ * hbd_ref_reg_expect. Bits the model cannot predict come with a zero mask.
+ *
+ * The free functions below the handle API (moments, features, images and
+ * ensembles) need no handle and are used by unit testbenches and scripts.
+ */
+
+#include <stddef.h>
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* FIXED SIZES */
+#define HBD_REF_FEATURES   32
+#define HBD_REF_CLASSES    4
+#define HBD_REF_HIST       8
+#define HBD_REF_REC_BYTES  256
+#define HBD_REF_REC_BUF    9
+
+/* MOMENTS */
+typedef unsigned __int128 hbd_u128;
+typedef __int128 hbd_s128;
+
+typedef struct { hbd_u128 m00, m10, m01, m20, m11, m02; } hbd_ref_set_t;
+typedef struct { hbd_ref_set_t all, bright; uint32_t nbright, nsat, peak; } hbd_ref_moments_t;
+
+/* Moments of one tile from its raw pixels. pix points at the tile's top-left
+   pixel, stride is the frame width in pixels. Only the low pixel_w bits of
+   each pixel are used. */
+void hbd_ref_tile_moments(const uint16_t *pix, size_t stride, int tile_log2, int pixel_w,
+                          uint16_t pedestal, uint16_t sat_level, uint16_t bright_thr,
+                          hbd_ref_moments_t *m);
+
+/* Pixel processing of one pixel: returns I, sets *sat and *bright. */
+uint32_t hbd_ref_pixel(uint16_t lane, int pixel_w, uint16_t pedestal, uint16_t sat_level,
+                       uint16_t bright_thr, int *sat, int *bright);
+
+/* FEATURES AND HISTORY */
+typedef struct { uint64_t m00, m10, m01; uint32_t peak; int empty; } hbd_ref_hist_entry_t;
+typedef struct { int count; hbd_ref_hist_entry_t e[8]; } hbd_ref_hist_t;   /* e[0] is the newest kept frame */
+
+/* Features of one tile: feat[i] bit-exact (division features exactly RNE-rounded, log2 features
+   correctly rounded from a high-precision log2), flags bit i = slot i took its default, dbl[i] the
+   double-precision value in LSB units of slot i (unrounded, for accuracy statistics).
+   h may be NULL for a tile with no history (a flagged frame). */
+void hbd_ref_features(const hbd_ref_moments_t *m, const hbd_ref_hist_t *h, int tile_log2,
+                      int32_t feat[32], uint32_t *flags, double dbl[32]);
+
+/* Push a frame's tile entry into its history (newest first, 8 kept). */
+void hbd_ref_hist_push(hbd_ref_hist_t *h, const hbd_ref_moments_t *m);
+
+/* Feature slot fraction bits (0, 17 or 22). */
+int hbd_ref_feature_frac(int slot);
+
+/* MODEL IMAGES AND ENSEMBLES */
+typedef struct {
+  int trees, depth, classes;
+  uint32_t model_id;
+  int32_t base[4];
+  uint32_t *word;      /* body words in image order: level, node, tree */
+} hbd_ref_ens_t;
+
+size_t hbd_ref_image_bytes(int trees, int depth);
+uint32_t hbd_ref_crc32(const uint8_t *data, size_t len);
+
+/* Load check of an image of len bytes against the build: returns the
+   LOAD_STATUS cause 0 to 5 (no read errors here). */
+int hbd_ref_image_check(const uint8_t *img, size_t len, int trees, int depth);
+
+/* Parse an image that passes hbd_ref_image_check; returns 0 on success. */
+int hbd_ref_ens_from_image(hbd_ref_ens_t *e, const uint8_t *img, size_t len, int trees, int depth);
+void hbd_ref_ens_release(hbd_ref_ens_t *e);
+
+/* Body word index of (level, node, tree). */
+size_t hbd_ref_word_index(int trees, int level, int node, int tree);
+
+/* Exact scores: base plus leaves, on a bit-exact feature vector. */
+void hbd_ref_ens_score(const hbd_ref_ens_t *e, const int32_t feat[32], int64_t score[4]);
+
+/* The same trees evaluated on double features in LSB units (right when
+   dbl > threshold). min_dist gets the smallest |dbl - threshold| over every
+   visited node (may be NULL). */
+void hbd_ref_ens_score_dbl(const hbd_ref_ens_t *e, const double feat[32], int64_t score[4],
+                           double *min_dist);
+
+/* Tile winner over classes 0..classes-1: returns the class, *margin gets its
+   margin score - thr (ties to the lower class). */
+int hbd_ref_tile_winner(const int64_t score[4], const int32_t thr[4], int classes,
+                        int64_t *margin);
+
+/* HANDLE API */
+typedef struct hbd_ref hbd_ref_t;
+
+hbd_ref_t *hbd_ref_new(int pixel_w, int tile_max, int lanes, int trees, int depth);
+void hbd_ref_free(hbd_ref_t *r);
+uint32_t hbd_ref_latency(const hbd_ref_t *r);
+
+/* Stimulus, in edge order. cycle is the testbench's own count of rising
+   edges; only differences of cycles are used, except where a register read
+   asks for the timestamp. apb_write returns the expected PSLVERR. */
+int hbd_ref_apb_write(hbd_ref_t *r, uint64_t cycle, uint32_t addr, uint32_t data, uint32_t strb);
+void hbd_ref_beat(hbd_ref_t *r, uint64_t cycle, uint64_t tdata, int tuser, int tlast);
+void hbd_ref_mem_write(hbd_ref_t *r, uint32_t addr, const uint8_t *data, uint32_t len);
+void hbd_ref_mem_error(hbd_ref_t *r, uint32_t addr, uint32_t len, int error);
+void hbd_ref_load_done(hbd_ref_t *r, uint64_t cycle);
+void hbd_ref_inject_done(hbd_ref_t *r, uint64_t cycle);
+
+/* Drive a whole frame of w x h pixels as beats, one beat a cycle from cycle
+   c0, with gap idle cycles after each line. Returns the cycle of the last
+   beat. */
+uint64_t hbd_ref_frame(hbd_ref_t *r, uint64_t c0, const uint16_t *pix, int w, int h, int gap);
+
+/* Expected register value and the mask of bits the model predicts. Returns
+   the expected PSLVERR. The model does not model read side effects. */
+int hbd_ref_reg_expect(const hbd_ref_t *r, uint32_t addr, uint32_t *value, uint32_t *mask);
+
+/* Decisions, one per decided frame in decision order. */
+typedef struct {
+  uint32_t frame;          /* frame number */
+  int injected, valid, hit, trigger, derr, no_model, hist_reset, clr_persist;
+  int tile, cls;           /* winning tile and class */
+  int64_t margin;          /* winning margin */
+  int64_t score[4];        /* winning tile's scores */
+  uint32_t phist;          /* persistence history, bit 0 this frame */
+  int tiles;
+  uint64_t e0;             /* edge of the last beat (pixel frames) */
+} hbd_ref_decision_t;
+int hbd_ref_pop_decision(hbd_ref_t *r, hbd_ref_decision_t *d);
+
+/* Triggers, one per triggering pixel frame: trigger_o is set by edge *set
+   and cleared by edge *set + *width. */
+int hbd_ref_pop_trigger(hbd_ref_t *r, uint64_t *set, uint32_t *width);
+
+/* Records. Call once per write response seen on the AXI write port, in
+   order, with okay = (bresp == OKAY), the slot written and the 256 bytes
+   the DUT wrote (got may be NULL). exp and mask receive the expected record
+   and the compare mask (0xFF = byte fully checked). Returns 1 when the
+   model expected a write and the record matches under the mask, 0 when it
+   mismatches, -1 when no write was expected. msg (may be NULL) gets a
+   one-line reason. */
+int hbd_ref_rec_write(hbd_ref_t *r, int okay, uint32_t slot, const uint8_t *got,
+                      uint8_t exp[256], uint8_t mask[256], char *msg, size_t msg_len);
+int hbd_ref_rec_pending(const hbd_ref_t *r);   /* records buffered, not yet written */
+
+/* ACCURACY STATISTICS */
+typedef struct {
+  uint64_t features;       /* computed (non-default) features compared */
+  uint64_t rounded;        /* equal to the correctly rounded double */
+  double max_err_lsb;      /* largest |feature - double| in LSB */
+  int max_err_slot;
+  uint64_t tiles, tiles_agree;     /* exact vs double ensemble, tile winner and hit */
+  uint64_t frames, frames_agree;   /* frame winner tile, class and hit */
+  uint64_t disagreements;
+} hbd_ref_stats_t;
+
+typedef struct {
+  uint32_t frame;
+  int tile;                /* -1 for a frame-level disagreement */
+  int cls_exact, cls_dbl, hit_exact, hit_dbl;
+  double min_dist_lsb;     /* nearest visited feature-to-threshold distance */
+} hbd_ref_disagree_t;
+
+void hbd_ref_get_stats(const hbd_ref_t *r, hbd_ref_stats_t *s);
+int hbd_ref_get_disagree(const hbd_ref_t *r, uint64_t i, hbd_ref_disagree_t *d);
+
+/* Compare a feature vector (e.g. from a DUT record) with double values and
+   add it to the statistics; flags marks defaults, which are skipped. */
+void hbd_ref_stats_add_features(hbd_ref_t *r, const int32_t feat[32], uint32_t flags,
+                                const double dbl[32]);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
