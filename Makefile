@@ -1,0 +1,44 @@
+# Herberton-BDT build, lint and test entry points.
+
+BUILDS    ?= default small large
+BUILD_DIR ?= build
+NPROC     := $(shell nproc)
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+
+# Unit and top-level tests, each a script that ends with "N passed, M failed"
+UNIT_TESTS := wrappers mul_wide div log2 moments features lane model_store regs recorder
+TOP_TESTS  := top_small top_default
+TESTS      := $(UNIT_TESTS) $(TOP_TESTS)
+
+.PHONY: ci lint elab test clean $(addprefix lint-,$(BUILDS)) $(addprefix test-,$(TESTS))
+
+ci: lint elab test
+
+# LINT
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@mkdir -p $(BUILD_DIR)/lint
+	$(VERILATOR) --lint-only -Wall --top-module hbd_top -f rtl/build_$*.f
+	$(SLANG) --quiet --top hbd_top -f rtl/build_$*.f
+
+# ELABORATION (latches, loops, undriven and multiply driven nets)
+elab:
+	@mkdir -p $(BUILD_DIR)/elab
+	$(YOSYS) -q -l $(BUILD_DIR)/elab/yosys.log -p "read_slang --top hbd_top -f rtl/build_default.f; \
+	  hierarchy -check -top hbd_top; proc; opt_clean; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	  check -assert"
+
+# TESTS
+test: $(addprefix test-,$(TESTS))
+	@bash dv/summary.sh $(BUILD_DIR)/logs $(TESTS)
+
+test-%:
+	@mkdir -p $(BUILD_DIR)/logs
+	@bash dv/run_test.sh $* $(BUILD_DIR)/logs/$*.log
+
+clean:
+	rm -rf $(BUILD_DIR)
