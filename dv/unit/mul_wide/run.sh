@@ -1,5 +1,4 @@
 #!/bin/sh
-# Builds and runs the hbd_mul_wide unit testbench from the repository root.
 set -e
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 build="$root/build/arith/mul_wide"
