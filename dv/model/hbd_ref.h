@@ -82,6 +82,9 @@ uint32_t hbd_ref_crc32(const uint8_t *data, size_t len);
    LOAD_STATUS cause 0 to 5 (no read errors here). */
 int hbd_ref_image_check(const uint8_t *img, size_t len, int trees, int depth);
 
+/* Every cause 1 to 5 that the image breaks, as a bit mask (bit c). */
+int hbd_ref_image_causes(const uint8_t *img, size_t len, int trees, int depth);
+
 /* Parse an image that passes hbd_ref_image_check; returns 0 on success. */
 int hbd_ref_ens_from_image(hbd_ref_ens_t *e, const uint8_t *img, size_t len, int trees, int depth);
 void hbd_ref_ens_release(hbd_ref_ens_t *e);
@@ -97,6 +100,13 @@ void hbd_ref_ens_score(const hbd_ref_ens_t *e, const int32_t feat[32], int64_t s
    visited node (may be NULL). */
 void hbd_ref_ens_score_dbl(const hbd_ref_ens_t *e, const double feat[32], int64_t score[4],
                            double *min_dist);
+
+/* Leaf index reached by one tree on an exact vector. */
+int hbd_ref_ens_leaf(const hbd_ref_ens_t *e, int tree, const int32_t feat[32]);
+
+/* Smallest |double feature - threshold| over the nodes at which the exact and
+   double walks of a tree part, INFINITY when no tree parts. */
+double hbd_ref_ens_diverge(const hbd_ref_ens_t *e, const int32_t fint[32], const double fdbl[32]);
 
 /* Tile winner over classes 0..classes-1: returns the class, *margin gets its
    margin score - thr (ties to the lower class). */
@@ -120,6 +130,21 @@ void hbd_ref_mem_error(hbd_ref_t *r, uint32_t addr, uint32_t len, int error);
 void hbd_ref_load_done(hbd_ref_t *r, uint64_t cycle);
 void hbd_ref_inject_done(hbd_ref_t *r, uint64_t cycle);
 
+/* Move the model's time to cycle with no stimulus: records whose nominal
+   making time has passed are made. Call before hbd_ref_reg_expect. */
+void hbd_ref_advance(hbd_ref_t *r, uint64_t cycle);
+
+/* The timestamp counter holds 0 in the cycle after edge cycle. Without this
+   call or a CTRL.TS_LOAD, timestamps are masked. */
+void hbd_ref_ts_origin(hbd_ref_t *r, uint64_t cycle);
+
+/* Causes the last load may report as a bit mask (bit c for cause c), where
+   the specification leaves the order of checks open. */
+int hbd_ref_load_causes(const hbd_ref_t *r);
+
+/* Count of stimulus the model found inconsistent (each printed to stderr). */
+int hbd_ref_warnings(const hbd_ref_t *r);
+
 /* Drive a whole frame of w x h pixels as beats, one beat a cycle from cycle
    c0, with gap idle cycles after each line. Returns the cycle of the last
    beat. */
@@ -139,6 +164,7 @@ typedef struct {
   uint32_t phist;          /* persistence history, bit 0 this frame */
   int tiles;
   uint64_t e0;             /* edge of the last beat (pixel frames) */
+  uint32_t uncertain;      /* unknown fields: 1 frame, 2 timestamp, 4 winner and scores, 8 hit */
 } hbd_ref_decision_t;
 int hbd_ref_pop_decision(hbd_ref_t *r, hbd_ref_decision_t *d);
 

@@ -1,0 +1,560 @@
+#include "../hbd_ref.h"
+#include "../../../sw/hbd_regs.h"
+
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+static int passed, failed;
+
+#define CHECK(cond, ...)                 \
+  do {                                   \
+    if (cond) {                          \
+      passed++;                          \
+    } else {                             \
+      failed++;                          \
+      printf("FAIL line %d: ", __LINE__); \
+      printf(__VA_ARGS__);               \
+      printf("\n");                      \
+    }                                    \
+  } while (0)
+
+#define CHECK_EQ(a, b) \
+  CHECK((long long)(a) == (long long)(b), "%s = %lld, expected %lld", #a, (long long)(a), (long long)(b))
+
+/* IMAGE BUILDER (4 trees of depth 2) */
+#define TREES 4
+#define DEPTH 2
+#define MODEL_ID 0xABCD1234u
+
+static void wr32(uint8_t *p, uint32_t v) {
+  for (int i = 0; i < 4; i++) p[i] = (uint8_t)(v >> (8 * i));
+}
+
+static uint32_t node(int f, int32_t thr) { return (uint32_t)f | ((uint32_t)thr & 0xFFFFFFu) << 5; }
+static uint32_t leaf(int16_t v, int cls) { return (uint16_t)v | (uint32_t)cls << 16; }
+
+static size_t build_image(uint8_t *img) {
+  size_t size = hbd_ref_image_bytes(TREES, DEPTH);
+  uint32_t body[28];
+  const int32_t base[4] = {100, -50, 0, 7};
+
+  memset(img, 0, size);
+  memset(body, 0, sizeof(body));
+  wr32(img + 0, 0x4D444248u);
+  wr32(img + 4, 1);
+  wr32(img + 8, TREES);
+  wr32(img + 12, DEPTH);
+  wr32(img + 16, 3);
+  wr32(img + 20, MODEL_ID);
+  for (int c = 0; c < 4; c++) wr32(img + 24 + 4 * c, (uint32_t)base[c]);
+
+  /* tree 0 */
+  body[hbd_ref_word_index(TREES, 0, 0, 0)] = node(16, 100);
+  body[hbd_ref_word_index(TREES, 1, 0, 0)] = node(0, 0);
+  body[hbd_ref_word_index(TREES, 1, 1, 0)] = node(1, -5);
+  body[hbd_ref_word_index(TREES, 2, 0, 0)] = leaf(10, 0);
+  body[hbd_ref_word_index(TREES, 2, 1, 0)] = leaf(-3, 1);
+  body[hbd_ref_word_index(TREES, 2, 2, 0)] = leaf(7, 2);
+  body[hbd_ref_word_index(TREES, 2, 3, 0)] = leaf(20, 0);
+  /* tree 1 */
+  body[hbd_ref_word_index(TREES, 0, 0, 1)] = node(16, 200);
+  body[hbd_ref_word_index(TREES, 1, 0, 1)] = node(2, 50);
+  body[hbd_ref_word_index(TREES, 1, 1, 1)] = node(2, 50);
+  body[hbd_ref_word_index(TREES, 2, 0, 1)] = leaf(1, 0);
+  body[hbd_ref_word_index(TREES, 2, 1, 1)] = leaf(2, 1);
+  body[hbd_ref_word_index(TREES, 2, 2, 1)] = leaf(4, 1);
+  body[hbd_ref_word_index(TREES, 2, 3, 1)] = leaf(8, 3);
+
+  for (int i = 0; i < 28; i++) wr32(img + 64 + 4 * i, body[i]);
+  wr32(img + size - 16, hbd_ref_crc32(img, size - 16));
+  return size;
+}
+
+/* MOMENTS */
+static void test_moments(void) {
+  uint16_t px[4] = {1, 2, 3, 4};
+  uint16_t hi[4] = {0xF001, 0x0002, 0x1003, 0x0004};
+  hbd_ref_moments_t m;
+
+  hbd_ref_tile_moments(px, 2, 1, 16, 0, 0xFFFF, 0xFFFF, &m);
+  CHECK_EQ(m.all.m00, 10);
+  CHECK_EQ(m.all.m10, 6);
+  CHECK_EQ(m.all.m01, 7);
+  CHECK_EQ(m.all.m20, 6);
+  CHECK_EQ(m.all.m11, 4);
+  CHECK_EQ(m.all.m02, 7);
+  CHECK_EQ(m.nbright, 0);
+  CHECK_EQ(m.nsat, 0);
+  CHECK_EQ(m.peak, 4);
+
+  hbd_ref_tile_moments(px, 2, 1, 16, 1, 4, 1, &m);
+  CHECK_EQ(m.all.m00, 6);
+  CHECK_EQ(m.all.m10, 4);
+  CHECK_EQ(m.all.m01, 5);
+  CHECK_EQ(m.all.m20, 4);
+  CHECK_EQ(m.all.m11, 3);
+  CHECK_EQ(m.all.m02, 5);
+  CHECK_EQ(m.bright.m00, 5);
+  CHECK_EQ(m.bright.m10, 3);
+  CHECK_EQ(m.bright.m01, 5);
+  CHECK_EQ(m.bright.m11, 3);
+  CHECK_EQ(m.nbright, 2);
+  CHECK_EQ(m.nsat, 1);
+  CHECK_EQ(m.peak, 3);
+
+  /* bits above PIXEL_W are ignored */
+  hbd_ref_tile_moments(hi, 2, 1, 12, 0, 0xFFFF, 0xFFFF, &m);
+  CHECK_EQ(m.all.m00, 10);
+  CHECK_EQ(m.all.m11, 4);
+}
+
+/* FEATURES */
+static void test_features(void) {
+  static uint16_t px[64 * 64];
+  hbd_ref_moments_t m;
+  hbd_ref_hist_t h;
+  int32_t f[32];
+  uint32_t fl;
+  double d[32];
+
+  /* one bright pixel of 1000 at u = 10, v = 20 */
+  px[20 * 64 + 10] = 1000;
+  hbd_ref_tile_moments(px, 64, 6, 16, 0, 0xFFFF, 500, &m);
+  hbd_ref_features(&m, NULL, 6, f, &fl, d);
+  CHECK_EQ(f[1], 655360);     /* 10/64 * 2^22 */
+  CHECK_EQ(f[2], 1310720);
+  CHECK_EQ(f[8], 655360);
+  CHECK_EQ(f[10], 0);
+  CHECK_EQ(f[11], 0);
+  CHECK_EQ(f[12], 0);
+  CHECK_EQ(f[3], 0);
+  CHECK(fl == (1u << 6 | 1u << 13 | 0x1Fu << 18), "flags %08x", fl);
+  CHECK_EQ(f[14], 1024);      /* one pixel of 4096 */
+  CHECK_EQ(f[16], 1000);
+  CHECK_EQ(f[17], 0);         /* all flux bright */
+  CHECK_EQ(f[20], 0);
+  CHECK_EQ(f[23], 0);
+  CHECK_EQ(f[0], 1306235);    /* log2(1000) * 2^17 = 1306235.28 */
+
+  /* empty tile */
+  memset(&m, 0, sizeof(m));
+  hbd_ref_features(&m, NULL, 6, f, &fl, d);
+  CHECK_EQ(f[0], -8388608);
+  CHECK_EQ(f[1], 2097152);
+  CHECK_EQ(f[7], -8388608);
+  CHECK_EQ(f[17], -8388608);
+  CHECK(fl == 0x1FE3FFFu, "empty flags %08x", fl);
+
+  /* rounding ties: N = 2^17, M10 odd gives k + 1/2 */
+  memset(&m, 0, sizeof(m));
+  m.all.m00 = 1u << 17;
+  m.all.m10 = 1;
+  hbd_ref_features(&m, NULL, 6, f, &fl, d);
+  CHECK_EQ(f[1], 0);          /* 0.5 to even */
+  m.all.m10 = 3;
+  hbd_ref_features(&m, NULL, 6, f, &fl, d);
+  CHECK_EQ(f[1], 2);          /* 1.5 to even */
+  CHECK(d[1] == 1.5, "dbl %f", d[1]);
+
+  /* negative ties: N = 4096, COV = -(M10 M01) / 2^14 / 4096 */
+  memset(&m, 0, sizeof(m));
+  m.all.m00 = 4096;
+  m.all.m10 = 8192;
+  m.all.m01 = 5;
+  hbd_ref_features(&m, NULL, 6, f, &fl, d);
+  CHECK_EQ(f[5], -2);         /* -2.5 */
+  m.all.m01 = 7;
+  hbd_ref_features(&m, NULL, 6, f, &fl, d);
+  CHECK_EQ(f[5], -4);         /* -3.5 */
+
+  /* log2 of 3 */
+  memset(&m, 0, sizeof(m));
+  m.all.m00 = 3;
+  hbd_ref_features(&m, NULL, 6, f, &fl, d);
+  CHECK_EQ(f[0], 207744);     /* 207744.205 */
+
+  /* history: prev N = 500, an empty entry, then N = 250 */
+  memset(&h, 0, sizeof(h));
+  h.count = 3;
+  h.e[0].m00 = 500;
+  h.e[0].m10 = 500 * 8;
+  h.e[0].m01 = 500 * 16;
+  h.e[0].peak = 400;
+  h.e[1].empty = 1;
+  h.e[2].m00 = 250;
+  memset(px, 0, sizeof(px));
+  px[20 * 64 + 10] = 1000;
+  hbd_ref_tile_moments(px, 64, 6, 16, 0, 0xFFFF, 0xFFFF, &m);
+  hbd_ref_features(&m, &h, 6, f, &fl, d);
+  CHECK_EQ(f[18], 131072);    /* log2(1000/500) */
+  CHECK_EQ(f[19], 262144);    /* log2(1000/250) */
+  CHECK_EQ(f[20], 600);
+  CHECK_EQ(f[21], 131072);    /* (10 - 8) / 64 * 2^22 */
+  CHECK_EQ(f[22], 262144);
+  CHECK(fl == (0x7Fu << 7 | 1u << 6 | 1u << 17 | 1u << 23 | 1u << 24), "hist flags %08x", fl);
+
+  /* prev empty: DLOGFLUX and DCX default, DPEAK does not */
+  h.e[0].empty = 1;
+  h.e[0].m00 = 0;
+  h.e[0].peak = 0;
+  hbd_ref_features(&m, &h, 6, f, &fl, d);
+  CHECK((fl >> 18 & 0x1Fu) == 0x19u, "prev empty flags %08x", fl);
+  CHECK_EQ(f[20], 1000);
+
+  /* history keeps 8 entries, newest first */
+  memset(&h, 0, sizeof(h));
+  for (int i = 1; i <= 10; i++) {
+    m.all.m00 = (hbd_u128)i;
+    hbd_ref_hist_push(&h, &m);
+  }
+  CHECK_EQ(h.count, 8);
+  CHECK_EQ(h.e[0].m00, 10);
+  CHECK_EQ(h.e[7].m00, 3);
+}
+
+/* IMAGE AND ENSEMBLE */
+static void test_ensemble(void) {
+  static uint8_t img[4096];
+  size_t size = build_image(img);
+  hbd_ref_ens_t e;
+  int32_t fa[32] = {0}, fb[32] = {0};
+  double da[32];
+  int64_t s[4], margin;
+  int32_t thr[4] = {100, -60, 7, 0};
+  double dist;
+
+  CHECK_EQ(hbd_ref_crc32((const uint8_t *)"123456789", 9), 0xCBF43926u);
+  CHECK_EQ(size, 16 * (4 + 7 + 1));
+  CHECK_EQ(hbd_ref_image_bytes(256, 6), 130128);
+  CHECK_EQ(hbd_ref_image_check(img, size, TREES, DEPTH), 0);
+  CHECK_EQ(hbd_ref_image_check(img, size, TREES, 3), 2);
+  CHECK_EQ(hbd_ref_image_check(img, size - 16, TREES, DEPTH), 4);
+  img[70] ^= 1;
+  CHECK_EQ(hbd_ref_image_check(img, size, TREES, DEPTH), 5);
+  img[70] ^= 1;
+  img[0] ^= 1;
+  CHECK_EQ(hbd_ref_image_check(img, size, TREES, DEPTH), 1);
+  img[0] ^= 1;
+  wr32(img + 16, 5);
+  CHECK_EQ(hbd_ref_image_check(img, size, TREES, DEPTH), 3);
+  wr32(img + 16, 3);
+  wr32(img + 24, 0x00800000u);   /* not sign-extended */
+  CHECK_EQ(hbd_ref_image_check(img, size, TREES, DEPTH), 3);
+  build_image(img);
+
+  CHECK_EQ(hbd_ref_ens_from_image(&e, img, size, TREES, DEPTH), 0);
+  fa[16] = 150; fa[0] = 5; fa[1] = -5; fa[2] = 50;
+  fb[16] = 250; fb[2] = 51;
+  hbd_ref_ens_score(&e, fa, s);
+  CHECK(s[0] == 101 && s[1] == -50 && s[2] == 7 && s[3] == 7, "A %lld %lld %lld %lld",
+        (long long)s[0], (long long)s[1], (long long)s[2], (long long)s[3]);
+  CHECK_EQ(hbd_ref_tile_winner(s, thr, 3, &margin), 1);
+  CHECK_EQ(margin, 10);
+  thr[0] = 91;   /* class 0 and 1 tie at 10 */
+  CHECK_EQ(hbd_ref_tile_winner(s, thr, 3, &margin), 0);
+  hbd_ref_ens_score(&e, fb, s);
+  CHECK(s[0] == 120 && s[1] == -50 && s[2] == 0 && s[3] == 15, "B %lld %lld %lld %lld",
+        (long long)s[0], (long long)s[1], (long long)s[2], (long long)s[3]);
+  thr[0] = 100;
+  CHECK_EQ(hbd_ref_tile_winner(s, thr, 3, &margin), 0);
+  CHECK_EQ(margin, 20);
+  thr[3] = -10;
+  CHECK_EQ(hbd_ref_tile_winner(s, thr, 3, &margin), 0);
+  CHECK_EQ(hbd_ref_tile_winner(s, thr, 4, &margin), 3);   /* class 3 counts with 4 classes */
+
+  /* a feature exactly on a threshold goes left; just above it goes right */
+  for (int i = 0; i < 32; i++) da[i] = fa[i];
+  da[1] = -4.9;
+  hbd_ref_ens_score_dbl(&e, da, s, NULL);
+  CHECK(s[0] == 121 && s[2] == 0, "dbl %lld %lld", (long long)s[0], (long long)s[2]);
+  dist = hbd_ref_ens_diverge(&e, fa, da);
+  CHECK(fabs(dist - 0.1) < 1e-12, "diverge %f", dist);
+  hbd_ref_ens_release(&e);
+}
+
+/* BLOCK MODEL */
+static uint64_t cyc;
+
+static void apb(hbd_ref_t *r, uint32_t addr, uint32_t data) {
+  cyc += 2;
+  CHECK_EQ(hbd_ref_apb_write(r, cyc, addr, data, 0xF), 0);
+}
+
+static uint32_t reg(hbd_ref_t *r, uint32_t addr) {
+  uint32_t v, m;
+  hbd_ref_advance(r, cyc + 1);
+  hbd_ref_reg_expect(r, addr, &v, &m);
+  return v;
+}
+
+static void vector(hbd_ref_t *r, uint32_t addr, const int32_t *f) {
+  uint8_t b[128];
+  for (int i = 0; i < 32; i++) wr32(b + 4 * i, (uint32_t)f[i]);
+  hbd_ref_mem_write(r, addr, b, 128);
+}
+
+/* Write every buffered record with OKAY and return the words of the n-th. */
+static int drain(hbd_ref_t *r, uint32_t *words, int nth, uint8_t *mask_out) {
+  uint8_t exp[256], mask[256];
+  char msg[200];
+  int n = 0;
+
+  for (;;) {
+    uint32_t slot = reg(r, HBD_REG_RING_WR);
+    int rc;
+    if (!hbd_ref_rec_pending(r)) break;
+    rc = hbd_ref_rec_write(r, 1, slot, NULL, exp, mask, msg, sizeof(msg));
+    if (rc < 0) break;
+    if (n == nth) {
+      for (int i = 0; i < 64; i++) words[i] = (uint32_t)exp[4 * i] | (uint32_t)exp[4 * i + 1] << 8 |
+                                        (uint32_t)exp[4 * i + 2] << 16 | (uint32_t)exp[4 * i + 3] << 24;
+      if (mask_out) memcpy(mask_out, mask, 256);
+    }
+    n++;
+  }
+  return n;
+}
+
+static void test_block(void) {
+  hbd_ref_t *r = hbd_ref_new(16, 512, 4, TREES, DEPTH);
+  static uint8_t img[4096];
+  size_t size = build_image(img);
+  int32_t va[32] = {0}, vb[32] = {0};
+  const int seq[7] = {1, 1, 0, 1, 0, 0, 1};
+  const int trig[7] = {0, 1, 0, 1, 0, 0, 0};
+  const uint32_t ph[7] = {1, 3, 6, 5, 2, 4, 1};
+  hbd_ref_decision_t d;
+  uint32_t w[64];
+  uint8_t mask[256];
+  uint64_t set;
+  uint32_t width;
+
+  CHECK_EQ(hbd_ref_latency(r), 257);
+  CHECK_EQ(reg(r, HBD_REG_BUILD1), 4u | 257u << 16);
+
+  /* load and swap */
+  hbd_ref_mem_write(r, 0x10000, img, (uint32_t)size);
+  apb(r, HBD_REG_MODEL_ADDR, 0x10000);
+  apb(r, HBD_REG_MODEL_LEN, (uint32_t)size);
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_LOAD));
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_LOAD));   /* refused while busy */
+  CHECK_EQ(reg(r, HBD_REG_LOAD_STATUS) & 0xF, 7);
+  hbd_ref_load_done(r, cyc += 100);
+  CHECK_EQ(reg(r, HBD_REG_LOAD_STATUS), 0);
+  CHECK_EQ((reg(r, HBD_REG_STATUS) >> 8) & 7, 2);
+  CHECK_EQ(reg(r, HBD_REG_CNT_LOADS_OK), 1);
+  CHECK_EQ(reg(r, HBD_REG_CNT_LOADS_ERR), 1);
+  CHECK_EQ(reg(r, HBD_REG_MODEL_ID0), MODEL_ID);
+
+  apb(r, HBD_REG_CLASS_THR0, 115);
+  apb(r, HBD_REG_CLASS_THR1, (uint32_t)-45);
+  apb(r, HBD_REG_CLASS_THR2, 8);
+  apb(r, HBD_REG_PERSIST, 2u | 3u << 8);
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_APPLY) | HBD_BIT(HBD_CTRL_SWAP));
+  apb(r, HBD_REG_RING_BASE, 0x100000);
+  apb(r, HBD_REG_RING_SIZE, 64);
+
+  /* k-of-n over seven injected frames: B hits, A misses */
+  va[16] = 150; va[0] = 5; va[1] = -5; va[2] = 50;
+  vb[16] = (int32_t)0xAB0000FAu;   /* 250, bits 31:24 ignored */
+  vb[2] = 51;
+  vb[3] = 0x00FFFFFE;              /* -2 */
+  for (int i = 0; i < 7; i++) vector(r, 0x20000 + 128u * (uint32_t)i, seq[i] ? vb : va);
+  apb(r, HBD_REG_INJ_ADDR, 0x20000);
+  apb(r, HBD_REG_INJ_FRAMES, 7);
+  apb(r, HBD_REG_INJ_TILES, 1);
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_INJECT));
+  CHECK_EQ((reg(r, HBD_REG_STATUS) >> 8) & 7, 3);   /* swap taken by the first injected frame */
+  for (int i = 0; i < 7; i++) {
+    CHECK(hbd_ref_pop_decision(r, &d), "decision %d", i);
+    CHECK_EQ(d.frame, i + 1);
+    CHECK_EQ(d.hit, seq[i]);
+    CHECK_EQ(d.trigger, trig[i]);
+    CHECK_EQ(d.phist, ph[i]);
+    CHECK_EQ(d.valid, 1);
+    CHECK_EQ(d.injected, 1);
+  }
+  CHECK(!hbd_ref_pop_trigger(r, &set, &width), "injected frames never drive trigger_o");
+  CHECK_EQ(reg(r, HBD_REG_CNT_INJECTED), 7);
+  CHECK_EQ(reg(r, HBD_REG_INJ_STATUS), 7);
+  hbd_ref_inject_done(r, cyc += 10);
+
+  /* the first record's bytes */
+  CHECK_EQ(drain(r, w, 0, mask), 7);
+  CHECK_EQ(w[0], 0x00002502u);
+  CHECK_EQ(w[1], 1);
+  CHECK_EQ(mask[8], 0);            /* injected timestamps are masked */
+  CHECK_EQ(w[4], MODEL_ID);
+  CHECK_EQ(w[5], 1);
+  CHECK_EQ(w[6], 0);
+  CHECK_EQ(w[7], 1);
+  CHECK_EQ(mask[28], 0x07);        /* bits above n are open */
+  CHECK(w[8] == 120 && w[9] == (uint32_t)-50 && w[10] == 0 && w[11] == 15, "scores");
+  CHECK_EQ(w[16 + 16], 250);
+  CHECK_EQ(w[16 + 3], 0xFFFFFFFEu);
+  CHECK_EQ(w[12], 0);
+  CHECK_EQ(w[63], 0);
+  CHECK_EQ(reg(r, HBD_REG_RING_WR), 7);
+  CHECK_EQ(reg(r, HBD_REG_CNT_REC_WRITTEN), 7);
+
+  /* a second injection clears persistence at entry */
+  vector(r, 0x30000, vb);
+  vector(r, 0x30080, vb);
+  apb(r, HBD_REG_INJ_ADDR, 0x30000);
+  apb(r, HBD_REG_INJ_FRAMES, 2);
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_INJECT));
+  CHECK(hbd_ref_pop_decision(r, &d) && d.trigger == 0 && d.clr_persist == 1, "entry clear");
+  CHECK(hbd_ref_pop_decision(r, &d) && d.trigger == 1 && d.frame == 9, "second injected frame");
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_INJECT));   /* refused while active */
+  CHECK((reg(r, HBD_REG_IRQ_STATUS) >> HBD_IRQ_INJ_ERR) & 1, "refused injection raises INJ_ERR");
+  hbd_ref_inject_done(r, cyc += 10);
+  CHECK_EQ(drain(r, w, 1, NULL), 2);
+  CHECK_EQ(w[0], 0x00000D02u);
+
+  /* pixel frame with one bright pixel: triggers at e0 + L */
+  {
+    static uint16_t px[256 * 256];
+    uint64_t e0;
+
+    apb(r, HBD_REG_PERSIST, 0x101);
+    apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_APPLY));
+    px[20 * 256 + 10] = 1000;
+    e0 = hbd_ref_frame(r, cyc + 10, px, 256, 256, 3);
+    cyc = e0 + 1000;
+    CHECK(hbd_ref_pop_decision(r, &d), "pixel decision");
+    CHECK(d.tile == 0 && d.cls == 0 && d.margin == 5 && d.trigger && d.clr_persist && !d.injected,
+          "pixel frame tile %d class %d margin %lld trigger %d", d.tile, d.cls,
+          (long long)d.margin, d.trigger);
+    CHECK_EQ(d.frame, 10);
+    CHECK(hbd_ref_pop_trigger(r, &set, &width), "trigger");
+    CHECK_EQ(set, e0 + 257);
+    CHECK_EQ(width, 4);
+    CHECK_EQ(reg(r, HBD_REG_CNT_TRIGGERS), 1);
+    CHECK_EQ(reg(r, HBD_REG_CNT_ACCEPTED), 1);
+    CHECK_EQ(drain(r, w, 0, NULL), 1);
+    CHECK_EQ(w[0], 0x00002C02u);   /* hit, trigger, clear persistence */
+    CHECK_EQ(w[16 + 1], 655360);
+
+    /* short line, stray beats, missing line, refused apply */
+    hbd_ref_beat(r, ++cyc, 0, 0, 0);
+    hbd_ref_beat(r, ++cyc, 0, 1, 0);
+    hbd_ref_beat(r, ++cyc, 0, 0, 1);
+    hbd_ref_beat(r, ++cyc, 0, 0, 0);
+    hbd_ref_beat(r, ++cyc, 0, 1, 0);
+    hbd_ref_beat(r, ++cyc, 0, 1, 0);
+    apb(r, HBD_REG_TILES_X, 9);
+    apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_APPLY));
+    hbd_ref_beat(r, ++cyc, 0, 1, 1);
+    CHECK_EQ(reg(r, HBD_REG_CNT_STRAY), 2);
+    CHECK_EQ(reg(r, HBD_REG_CNT_SHORT), 2);
+    CHECK_EQ(reg(r, HBD_REG_CNT_MISSING), 2);
+    CHECK_EQ(reg(r, HBD_REG_CNT_APPLY_REF), 1);
+    CHECK_EQ(reg(r, HBD_REG_FRAME_NUM), 14);
+    CHECK_EQ(reg(r, HBD_LIVE(HBD_REG_TILES_X)), 4);
+    CHECK(!hbd_ref_pop_decision(r, &d), "discarded frames are not decided");
+
+    /* single-bit fault on tree 0's root: one correction per tile evaluation */
+    apb(r, HBD_REG_TILES_X, 4);
+    apb(r, HBD_REG_ECC_INJ, 3u | HBD_BIT(HBD_ECC_INJ_ARM));
+    apb(r, HBD_REG_ECC_INJ_WORD, 0);
+    apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_LOAD));
+    hbd_ref_load_done(r, cyc += 100);
+    CHECK_EQ(reg(r, HBD_REG_LOAD_STATUS), 1u << 8);   /* bank 1 */
+    CHECK_EQ(reg(r, HBD_REG_ECC_INJ) >> HBD_ECC_INJ_ARM & 1, 0);
+    apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_SWAP));
+    e0 = hbd_ref_frame(r, cyc + 10, px, 256, 256, 0);
+    cyc = e0 + 1000;
+    CHECK_EQ(reg(r, HBD_REG_CNT_ECC_CORR), 16);
+    CHECK(hbd_ref_pop_decision(r, &d) && d.valid && d.trigger, "corrected frame stays valid");
+    CHECK(hbd_ref_pop_trigger(r, &set, &width) && set == e0 + 257, "corrected frame triggers");
+    CHECK_EQ(reg(r, HBD_REG_STATUS) >> 8 & 0x77, 0x30);   /* bank 0 EMPTY after retiring */
+
+    /* double-bit fault: every evaluation uncorrectable, decision invalid */
+    apb(r, HBD_REG_ECC_INJ, 3u | 5u << 8 | HBD_BIT(HBD_ECC_INJ_ARM) | HBD_BIT(HBD_ECC_INJ_DOUBLE));
+    apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_LOAD));
+    hbd_ref_load_done(r, cyc += 100);
+    apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_SWAP));
+    e0 = hbd_ref_frame(r, cyc + 10, px, 256, 256, 0);
+    cyc = e0 + 1000;
+    CHECK_EQ(reg(r, HBD_REG_CNT_ECC_UNCORR), 16);
+    CHECK(hbd_ref_pop_decision(r, &d) && !d.valid && d.derr && !d.trigger, "uncorrectable frame");
+    CHECK_EQ(reg(r, HBD_REG_STATUS) >> 16 & 3, 1);   /* bank 0 corrupt */
+    CHECK(!hbd_ref_pop_trigger(r, &set, &width), "no trigger");
+
+    /* load failure: bad CRC leaves the target EMPTY */
+    img[100] ^= 0x40;
+    hbd_ref_mem_write(r, 0x10000, img, (uint32_t)size);
+    apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_LOAD));
+    hbd_ref_load_done(r, cyc += 100);
+    CHECK_EQ(reg(r, HBD_REG_LOAD_STATUS), 5u | 1u << 8);
+    CHECK_EQ((reg(r, HBD_REG_STATUS) >> 12) & 7, 0);
+    CHECK_EQ(reg(r, HBD_REG_CNT_LOADS_ERR), 2);
+  }
+
+  /* counter identity */
+  CHECK_EQ(reg(r, HBD_REG_CNT_REC_MADE),
+           reg(r, HBD_REG_CNT_REC_WRITTEN) + reg(r, HBD_REG_CNT_REC_OVERFLOW) +
+               reg(r, HBD_REG_CNT_REC_FAILED) + reg(r, HBD_REG_REC_INFLIGHT));
+  CHECK_EQ(hbd_ref_warnings(r), 0);
+  hbd_ref_free(r);
+}
+
+/* RING OVERFLOW AND A FAILED WRITE */
+static void test_ring(void) {
+  hbd_ref_t *r = hbd_ref_new(16, 512, 4, TREES, DEPTH);
+  static uint8_t img[4096];
+  size_t size = build_image(img);
+  int32_t v[32] = {0};
+  uint8_t exp[256], mask[256], got[256];
+  char msg[200];
+
+  cyc = 0;
+  hbd_ref_mem_write(r, 0x10000, img, (uint32_t)size);
+  apb(r, HBD_REG_MODEL_ADDR, 0x10000);
+  apb(r, HBD_REG_MODEL_LEN, (uint32_t)size);
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_LOAD));
+  hbd_ref_load_done(r, cyc += 100);
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_SWAP));
+  apb(r, HBD_REG_RING_SIZE, 5);
+  for (int i = 0; i < 6; i++) vector(r, 0x20000 + 128u * (uint32_t)i, v);
+  apb(r, HBD_REG_INJ_ADDR, 0x20000);
+  apb(r, HBD_REG_INJ_FRAMES, 6);
+  apb(r, HBD_REG_INJ_TILES, 1);
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_INJECT));
+  hbd_ref_inject_done(r, cyc += 10);
+  hbd_ref_advance(r, cyc);
+
+  /* a ring of 5 slots holds 4, so 2 of 6 overflow */
+  CHECK_EQ(reg(r, HBD_REG_CNT_REC_OVERFLOW), 2);
+  CHECK_EQ(reg(r, HBD_REG_REC_INFLIGHT), 4);
+  CHECK_EQ(hbd_ref_rec_write(r, 0, 0, NULL, exp, mask, msg, sizeof(msg)), 1);
+  CHECK_EQ(reg(r, HBD_REG_RING_WR), 0);   /* the failed slot is reused */
+  CHECK_EQ(hbd_ref_rec_write(r, 1, 0, NULL, exp, mask, msg, sizeof(msg)), 1);
+  CHECK_EQ(exp[4], 2);                    /* frame 2 went to slot 0 */
+
+  /* frames differ only in their number, so frame 2's bytes predict frame 3 */
+  memcpy(got, exp, 256);
+  got[4] = 3;
+  CHECK(hbd_ref_rec_write(r, 1, 1, got, exp, mask, msg, sizeof(msg)) == 1, "%s", msg);
+  got[4] = 4;
+  got[64] ^= 1;                           /* a changed feature byte fails */
+  CHECK_EQ(hbd_ref_rec_write(r, 1, 2, got, exp, mask, msg, sizeof(msg)), 0);
+  CHECK_EQ(hbd_ref_rec_write(r, 1, 3, NULL, exp, mask, msg, sizeof(msg)), -1);
+  CHECK_EQ(reg(r, HBD_REG_CNT_REC_FAILED), 1);
+  CHECK_EQ(reg(r, HBD_REG_CNT_REC_WRITTEN), 3);
+  CHECK_EQ(reg(r, HBD_REG_CNT_REC_MADE), 6);
+  CHECK_EQ(reg(r, HBD_REG_RING_WR), 3);
+  hbd_ref_free(r);
+}
+
+int main(void) {
+  test_moments();
+  test_features();
+  test_ensemble();
+  test_block();
+  test_ring();
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
