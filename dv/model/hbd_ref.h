@@ -113,6 +113,25 @@ double hbd_ref_ens_diverge(const hbd_ref_ens_t *e, const int32_t fint[32], const
 int hbd_ref_tile_winner(const int64_t score[4], const int32_t thr[4], int classes,
                         int64_t *margin);
 
+/* FRAME HELPERS FOR SCRIPTS */
+typedef struct hbd_ref_fe hbd_ref_fe_t;   /* per-tile history of accepted frames */
+hbd_ref_fe_t *hbd_ref_fe_new(void);
+void hbd_ref_fe_free(hbd_ref_fe_t *fe);
+
+/* Features of every tile of one accepted frame of width w, then the frame
+   enters the history. feat and dbl take 32 values a tile, flags one word a
+   tile. Returns the tile count. */
+int hbd_ref_fe_frame(hbd_ref_fe_t *fe, const uint16_t *pix, int w, int pixel_w, int tile_log2,
+                     int x0, int y0, int tiles_x, int tiles_y, uint16_t pedestal,
+                     uint16_t sat_level, uint16_t bright_thr, int hist_reset, int32_t *feat,
+                     uint32_t *flags, double *dbl);
+
+/* Exact scores (and, when dbl is not NULL, double scores and divergence
+   distances) of n vectors under one image. Returns the image's load cause. */
+int hbd_ref_score_vectors(const uint8_t *img, size_t len, int trees, int depth,
+                          const int32_t *feat, const double *dbl, int n, int64_t *score,
+                          int64_t *score_dbl, double *diverge);
+
 /* HANDLE API */
 typedef struct hbd_ref hbd_ref_t;
 
@@ -208,6 +227,16 @@ int hbd_ref_get_disagree(const hbd_ref_t *r, uint64_t i, hbd_ref_disagree_t *d);
    add it to the statistics; flags marks defaults, which are skipped. */
 void hbd_ref_stats_add_features(hbd_ref_t *r, const int32_t feat[32], uint32_t flags,
                                 const double dbl[32]);
+
+/* DPI-C WRAPPERS (scalars and fixed arrays only) */
+int hbd_ref_dpi_pop_decision(hbd_ref_t *r, uint32_t *frame, int *injected, int *valid, int *hit,
+                             int *trigger, int *tile, int *cls, uint32_t *phist,
+                             uint32_t *uncertain);
+/* hbd_ref_rec_write that prints the reason of a mismatch */
+int hbd_ref_rec_check(hbd_ref_t *r, int okay, uint32_t slot, const uint8_t *got);
+uint32_t hbd_ref_reg_value(hbd_ref_t *r, uint32_t addr, uint32_t *mask);
+/* Accuracy statistics and every disagreement, printed to stdout */
+void hbd_ref_report(const hbd_ref_t *r);
 
 #ifdef __cplusplus
 }

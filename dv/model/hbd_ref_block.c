@@ -415,6 +415,7 @@ static void run_injection(hbd_ref_t *r, uint64_t cycle) {
         t->feat[i] = (int32_t)((w & 0xFFFFFFu) ^ 0x800000u) - 0x800000;
       }
       ref_score_tile(r, &c, t, (int)j);
+      if (c.rmode == 2) ref_tile_record(r, &c, t, (int)j, cycle);
     }
 
     if (aborted) {

@@ -549,12 +549,138 @@ static void test_ring(void) {
   hbd_ref_free(r);
 }
 
+/* PIXEL FRAMES: TILE RECORDS, HISTORY, HISTORY RESET, TIMESTAMPS */
+static int drain_all(hbd_ref_t *r, uint32_t words[][64], int max) {
+  uint8_t exp[256], mask[256];
+  char msg[200];
+  int n = 0;
+
+  while (hbd_ref_rec_pending(r) && n < max) {
+    if (hbd_ref_rec_write(r, 1, reg(r, HBD_REG_RING_WR), NULL, exp, mask, msg, sizeof(msg)) < 0)
+      break;
+    for (int i = 0; i < 64; i++)
+      words[n][i] = (uint32_t)exp[4 * i] | (uint32_t)exp[4 * i + 1] << 8 |
+                    (uint32_t)exp[4 * i + 2] << 16 | (uint32_t)exp[4 * i + 3] << 24;
+    n++;
+  }
+  return n;
+}
+
+/* One frame, one beat a cycle, with every record written back as soon as
+   the model has made it, as a testbench with a fast memory would. */
+static int got_count;
+
+static uint64_t feed(hbd_ref_t *r, const uint16_t *px, int lines, int short_at, uint32_t words[][64]) {
+  uint64_t last = 0;
+
+  got_count = 0;
+  for (int y = 0; y < lines; y++) {
+    for (int b = 0; b < 64; b++) {
+      uint64_t d = 0;
+      for (int k = 0; k < 4; k++) d |= (uint64_t)px[y * 256 + 4 * b + k] << (16 * k);
+      last = ++cyc;
+      hbd_ref_beat(r, cyc, d, y == 0 && b == 0, b == 63 || (y == short_at && b == 5));
+    }
+    got_count += drain_all(r, words + got_count, 40 - got_count);
+  }
+  cyc += 1000;
+  got_count += drain_all(r, words + got_count, 40 - got_count);
+  return last;
+}
+
+static void test_pixel(void) {
+  hbd_ref_t *r = hbd_ref_new(16, 512, 4, TREES, DEPTH);
+  static uint8_t img[4096];
+  static uint16_t px[256 * 256];
+  static uint32_t w[40][64];
+  size_t size = build_image(img);
+  uint64_t ts_edge, tuser;
+  int n;
+
+  cyc = 0;
+  hbd_ref_mem_write(r, 0x10000, img, (uint32_t)size);
+  apb(r, HBD_REG_MODEL_ADDR, 0x10000);
+  apb(r, HBD_REG_MODEL_LEN, (uint32_t)size);
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_LOAD));
+  hbd_ref_load_done(r, cyc += 100);
+  apb(r, HBD_REG_CLASS_THR0, 115);
+  apb(r, HBD_REG_CLASS_THR1, (uint32_t)-45);
+  apb(r, HBD_REG_CLASS_THR2, 8);
+  apb(r, HBD_REG_RECORD_MODE, 2);
+  apb(r, HBD_REG_RING_SIZE, 256);
+  apb(r, HBD_REG_TS_LOAD_LO, 1000);
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_TS_LOAD) | HBD_BIT(HBD_CTRL_APPLY) | HBD_BIT(HBD_CTRL_SWAP));
+  ts_edge = cyc;
+
+  /* frame 1: 16 tile records, then the frame record */
+  px[20 * 256 + 10] = 1000;
+  tuser = cyc + 1;
+  feed(r, px, 256, -1, w);
+  CHECK_EQ(got_count, 17);
+  CHECK_EQ(w[0][0], 0x00000401u);          /* tile 0, hit, class 0 */
+  CHECK_EQ(w[1][0] & 0xFF0000FFu, 0x01000001u);   /* tile 1: class 1 wins, misses */
+  CHECK_EQ(w[1][0] >> 16 & 0x3F, 1);
+  CHECK_EQ(w[16][0], 0x00000C02u);         /* frame record: hit, trigger */
+  CHECK_EQ(w[16][2], 1000 + (tuser - ts_edge));
+  CHECK_EQ(w[16][3], 0);
+  CHECK((w[16][6] >> 18 & 0x1F) == 0x1F, "no history yet");
+
+  /* frame 2: same picture, so the flux change is 0 and computed */
+  feed(r, px, 256, -1, w);
+  CHECK_EQ(got_count, 17);
+  CHECK_EQ(w[16][6] >> 18 & 0x1F, 0);
+  CHECK_EQ(w[16][16 + 18], 0);
+  CHECK_EQ(w[16][16 + 20], 0);
+  CHECK_EQ(w[16][1], 2);
+
+  /* HIST_CLR during frame 3 flags frame 4 only */
+  feed(r, px, 100, -1, w);
+  n = got_count;
+  CHECK_EQ(hbd_ref_apb_write(r, ++cyc, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_HIST_CLR), 0xF), 0);
+  for (int y = 100; y < 256; y++) {
+    for (int b = 0; b < 64; b++) hbd_ref_beat(r, ++cyc, 0, 0, b == 63);
+    n += drain_all(r, w + n, 40 - n);
+  }
+  cyc += 1000;
+  n += drain_all(r, w + n, 40 - n);
+  CHECK_EQ(n, 17);
+  CHECK_EQ(w[16][0] >> 12 & 1, 0);
+  CHECK_EQ(reg(r, HBD_REG_STATUS) >> HBD_STAT_HIST_PEND & 1, 1);
+  feed(r, px, 256, -1, w);
+  CHECK_EQ(got_count, 17);
+  CHECK_EQ(w[16][0] >> 12 & 1, 1);
+  CHECK((w[16][6] >> 18 & 0x1F) == 0x1F, "flagged frame reads no history");
+  CHECK_EQ(reg(r, HBD_REG_STATUS) >> HBD_STAT_HIST_PEND & 1, 0);
+
+  /* a frame discarded on line 70 keeps its first band's tile records */
+  feed(r, px, 71, 70, w);
+  CHECK_EQ(got_count, 4);
+  CHECK_EQ(w[3][0] & 0xFF, 1);
+  CHECK_EQ(reg(r, HBD_REG_CNT_SHORT), 1);
+  CHECK_EQ(reg(r, HBD_REG_CNT_REC_OVERFLOW), 0);
+
+  /* a load at the edge of a tuser beat with a swap pending targets the old LIVE bank */
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_LOAD));
+  hbd_ref_load_done(r, cyc += 100);
+  CHECK_EQ(reg(r, HBD_REG_LOAD_STATUS), 1u << 8);
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_SWAP));
+  cyc += 10;
+  CHECK_EQ(hbd_ref_apb_write(r, cyc, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_LOAD), 0xF), 0);
+  hbd_ref_beat(r, cyc, 0, 1, 0);
+  CHECK_EQ(reg(r, HBD_REG_STATUS) >> 8 & 0x77, 0x31);   /* bank 1 LIVE, bank 0 LOADING */
+  hbd_ref_load_done(r, cyc += 100);
+  CHECK_EQ(reg(r, HBD_REG_LOAD_STATUS), 0);
+  CHECK_EQ(hbd_ref_warnings(r), 0);
+  hbd_ref_free(r);
+}
+
 int main(void) {
   test_moments();
   test_features();
   test_ensemble();
   test_block();
   test_ring();
+  test_pixel();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
