@@ -11,7 +11,6 @@ module hbd_crc32 (
   localparam integer CRC_W = 32;
   localparam integer DATA_W = 128;
   localparam integer IN_W = CRC_W + DATA_W;
-  localparam integer ROW_W = $clog2(CRC_W);
   localparam [CRC_W-1:0] POLY_REFLECTED = 32'hEDB88320;
   localparam [CRC_W-1:0] CRC_INIT = 32'hFFFFFFFF;
   localparam [CRC_W-1:0] CRC_XOROUT = 32'hFFFFFFFF;
@@ -19,6 +18,7 @@ module hbd_crc32 (
   // BIT-SERIAL DEFINITION
   // Data bit 0 goes first, which is byte 0 LSB first.
   function [CRC_W-1:0] crc_serial;
+    input [CRC_W-1:0] poly;
     input [CRC_W-1:0] crc_in;
     input [DATA_W-1:0] data;
     integer bit_index;
@@ -30,7 +30,7 @@ module hbd_crc32 (
         feedback = crc[0] ^ data[bit_index];
         crc = crc >> 1;
         if (feedback) begin
-          crc = crc ^ POLY_REFLECTED;
+          crc = crc ^ poly;
         end
       end
       crc_serial = crc;
@@ -38,21 +38,26 @@ module hbd_crc32 (
   endfunction
 
   // UPDATE MATRIX
-  // The update is linear in {data, crc}, so row j is bit j of the serial
-  // result for each unit input.
-  function [IN_W-1:0] update_row;
-    input [ROW_W-1:0] row;
+  // The update is linear in {data, crc}, so column i is the serial result for
+  // unit input i. Row j sits at UPDATE_MATRIX[IN_W*j+:IN_W].
+  function [CRC_W*IN_W-1:0] update_matrix;
+    input [CRC_W-1:0] poly;
     integer in_index;
+    integer row;
     reg [IN_W-1:0] unit;
     reg [CRC_W-1:0] column;
     begin
       for (in_index = 0; in_index < IN_W; in_index = in_index + 1) begin
-        unit = {{(IN_W - 1) {1'b0}}, 1'b1} << in_index;
-        column = crc_serial(unit[CRC_W-1:0], unit[IN_W-1:CRC_W]);
-        update_row[in_index] = column[row];
+        unit   = {{(IN_W - 1) {1'b0}}, 1'b1} << in_index;
+        column = crc_serial(poly, unit[CRC_W-1:0], unit[IN_W-1:CRC_W]);
+        for (row = 0; row < CRC_W; row = row + 1) begin
+          update_matrix[IN_W*row+in_index] = column[row];
+        end
       end
     end
   endfunction
+
+  localparam [CRC_W*IN_W-1:0] UPDATE_MATRIX = update_matrix(POLY_REFLECTED);
 
   reg  [CRC_W-1:0] crc_q;
   wire [CRC_W-1:0] crc_base = in_init ? CRC_INIT : crc_q;
@@ -62,8 +67,7 @@ module hbd_crc32 (
   genvar row;
   generate
     for (row = 0; row < CRC_W; row = row + 1) begin : g_update
-      localparam [IN_W-1:0] MASK = update_row(row[ROW_W-1:0]);
-      assign crc_next[row] = ^(update_in & MASK);
+      assign crc_next[row] = ^(update_in & UPDATE_MATRIX[IN_W*row+:IN_W]);
     end
   endgenerate
 

@@ -12,10 +12,38 @@ module hbd_secded_dec (
   // H matrix of hbd_secded_enc, column i (data bit i) at bits [7*i+6:7*i].
   // The two constants must stay identical.
   localparam [DATA_W*CHECK_W-1:0] H_COLUMNS = {
-    7'h68, 7'h64, 7'h62, 7'h61, 7'h58, 7'h54, 7'h52, 7'h51,
-    7'h4c, 7'h4a, 7'h49, 7'h46, 7'h45, 7'h43, 7'h38, 7'h34,
-    7'h32, 7'h31, 7'h2c, 7'h2a, 7'h29, 7'h26, 7'h25, 7'h23,
-    7'h1c, 7'h1a, 7'h19, 7'h16, 7'h15, 7'h13, 7'h0e, 7'h0d
+    7'h68,
+    7'h64,
+    7'h62,
+    7'h61,
+    7'h58,
+    7'h54,
+    7'h52,
+    7'h51,
+    7'h4c,
+    7'h4a,
+    7'h49,
+    7'h46,
+    7'h45,
+    7'h43,
+    7'h38,
+    7'h34,
+    7'h32,
+    7'h31,
+    7'h2c,
+    7'h2a,
+    7'h29,
+    7'h26,
+    7'h25,
+    7'h23,
+    7'h1c,
+    7'h1a,
+    7'h19,
+    7'h16,
+    7'h15,
+    7'h13,
+    7'h0e,
+    7'h0d
   };
 
   function [DATA_W-1:0] row_mask;

@@ -1,0 +1,24 @@
+module fakeram_256x128 (
+    input              clk,
+    input              ce_in,
+    input              we_in,
+    input      [  7:0] addr_in,
+    input      [127:0] wd_in,
+    output reg [127:0] rd_out
+);
+
+  reg [127:0] mem[0:255];
+
+  // The output is undefined except after a read.
+  always @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= {128{1'bx}};
+    end
+  end
+
+endmodule
