@@ -14,7 +14,10 @@
  * write response seen on the AXI write port), and register values with
  * hbd_ref_reg_expect. Bits the model cannot predict come with a zero mask.
  *
- * The free functions below the handle API (moments, features, images and
+ * Feed only beats and accesses the block sees, so none in the three edges
+ * after reset release. Link with -lquadmath.
+ *
+ * The free functions ahead of the handle API (moments, features, images and
  * ensembles) need no handle and are used by unit testbenches and scripts.
  */
 
@@ -137,6 +140,8 @@ typedef struct hbd_ref hbd_ref_t;
 
 hbd_ref_t *hbd_ref_new(int pixel_w, int tile_max, int lanes, int trees, int depth);
 void hbd_ref_free(hbd_ref_t *r);
+/* rst_n asserted: the state after reset, keeping system memory and statistics */
+void hbd_ref_reset(hbd_ref_t *r);
 uint32_t hbd_ref_latency(const hbd_ref_t *r);
 
 /* Stimulus, in edge order. cycle is the testbench's own count of rising

@@ -120,8 +120,7 @@ hbd_ref_t *hbd_ref_new(int pixel_w, int tile_max, int lanes, int trees, int dept
   return r;
 }
 
-void hbd_ref_free(hbd_ref_t *r) {
-  if (!r) return;
+static void free_contents(hbd_ref_t *r) {
   for (uint32_t b = 0; b < BUCKETS; b++) {
     struct page *p = r->page[b];
     while (p) {
@@ -135,10 +134,37 @@ void hbd_ref_free(hbd_ref_t *r) {
   hbd_ref_ens_release(&r->load_ens);
   ref_free_records(r);
   free(r->dec);
+  free(r->dec_inj);
   free(r->trig_set);
   free(r->trig_width);
   free(r->dis);
+}
+
+void hbd_ref_free(hbd_ref_t *r) {
+  if (!r) return;
+  free_contents(r);
   free(r);
+}
+
+/* Reset keeps system memory, the statistics and the warning count. */
+void hbd_ref_reset(hbd_ref_t *r) {
+  hbd_ref_t *fresh = hbd_ref_new(r->pixel_w, r->tile_max, r->lanes, r->trees, r->depth);
+  struct page **empty;
+
+  if (!fresh) abort();
+  empty = fresh->page;
+  fresh->page = r->page;
+  fresh->pages = r->pages;
+  r->page = empty;
+  fresh->stats = r->stats;
+  fresh->dis = r->dis;
+  fresh->dis_count = r->dis_count;
+  fresh->dis_cap = r->dis_cap;
+  fresh->warnings = r->warnings;
+  r->dis = NULL;
+  free_contents(r);
+  *r = *fresh;
+  free(fresh);
 }
 
 uint32_t hbd_ref_latency(const hbd_ref_t *r) { return r->latency; }

@@ -60,8 +60,8 @@ static int32_t log_rne(__float128 v, double *dbl) {
   __float128 r = rintq(s);
 
   *dbl = (double)s;
-  if (r < -8388608.0Q) return FEAT_MIN;
-  if (r > 8388607.0Q) return FEAT_MAX;
+  if (r < (__float128)FEAT_MIN) return FEAT_MIN;
+  if (r > (__float128)FEAT_MAX) return FEAT_MAX;
   return (int32_t)r;
 }
 

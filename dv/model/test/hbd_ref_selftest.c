@@ -670,6 +670,18 @@ static void test_pixel(void) {
   CHECK_EQ(reg(r, HBD_REG_STATUS) >> 8 & 0x77, 0x31);   /* bank 1 LIVE, bank 0 LOADING */
   hbd_ref_load_done(r, cyc += 100);
   CHECK_EQ(reg(r, HBD_REG_LOAD_STATUS), 0);
+
+  /* reset keeps memory: a load from the same image still succeeds */
+  hbd_ref_reset(r);
+  CHECK_EQ(reg(r, HBD_REG_FRAME_NUM), 0);
+  CHECK_EQ(reg(r, HBD_REG_CNT_ACCEPTED), 0);
+  CHECK_EQ(reg(r, HBD_REG_STATUS), 0);
+  CHECK_EQ(reg(r, HBD_REG_RECORD_MODE), 1);
+  apb(r, HBD_REG_MODEL_ADDR, 0x10000);
+  apb(r, HBD_REG_MODEL_LEN, (uint32_t)size);
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_LOAD));
+  hbd_ref_load_done(r, cyc += 100);
+  CHECK_EQ(reg(r, HBD_REG_CNT_LOADS_OK), 1);
   CHECK_EQ(hbd_ref_warnings(r), 0);
   hbd_ref_free(r);
 }
