@@ -16,7 +16,9 @@ module hbd_div #(
     output                    out_sat
 );
 
+  /* verilator lint_off UNUSEDPARAM */  // shared definitions, most unused here
   `include "hbd_arith.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer STEPS = Q_W + 1;  // quotient bits Q_W-1 to 0, then the round bit
   localparam integer DIV_STAGES = 2 * STEPS + 5;

@@ -12,7 +12,9 @@ module hbd_mul_wide #(
     output [A_W+B_W-1:0] out_p
 );
 
+  /* verilator lint_off UNUSEDPARAM */  // shared definitions, most unused here
   `include "hbd_arith.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer LIMB_W = 16;
   localparam integer PP_W = 2 * LIMB_W;

@@ -1,22 +1,28 @@
 // Latencies and table format of the wide arithmetic units.
 
-/* verilator lint_off UNUSEDPARAM */  // every includer uses only some of these
-
 // LATENCY (cycles from in_valid to out_valid)
 localparam integer MUL_LAT  = 5;     // hbd_mul_wide, operands up to 64 x 64 bits
 localparam integer DIV_LAT  = 55;    // hbd_div, Q_W 24, any NUM_W up to 96
 localparam integer LOG2_LAT = 6;     // hbd_log2
 
 // LOG2 TABLE
-localparam integer LOG2_MANT_F = 35;  // normalized fraction bits
-localparam integer LOG2_SEG_W  = 9;   // 512 segments
+// Segment i covers 1 + (i + t) / 2^LOG2_SEG_W for t in [0, 1), on which
+// log2 is c0 + c1 t + c2 t^2. The table holds c0, c1 and -c2 as unsigned
+// fixed point with the fraction bits given here.
+localparam integer LOG2_MANT_F = 35;                     // normalized fraction bits
+localparam integer LOG2_SEG_W  = 9;                      // 512 segments
 localparam integer LOG2_T_W    = LOG2_MANT_F - LOG2_SEG_W;
-localparam integer LOG2_C0_W   = 36;  // c0 * 2^36, rounding bias included
-localparam integer LOG2_C1_W   = 32;  // c1 * 2^40
-localparam integer LOG2_C2_W   = 16;  // -c2 * 2^34
+localparam integer LOG2_SQ_W   = 16;                     // top bits of t that are squared
+localparam integer LOG2_SUM_F  = 36;                     // fraction bits of the sum
+localparam integer LOG2_C0_W   = 36;
+localparam integer LOG2_C0_F   = 36;
+localparam integer LOG2_C1_W   = 32;
+localparam integer LOG2_C1_F   = 40;
+localparam integer LOG2_C2_W   = 16;
+localparam integer LOG2_C2_F   = 34;
+
+// Table word: {c0, c1, -c2}
 localparam integer LOG2_C2_LSB = 0;
 localparam integer LOG2_C1_LSB = LOG2_C2_LSB + LOG2_C2_W;
 localparam integer LOG2_C0_LSB = LOG2_C1_LSB + LOG2_C1_W;
 localparam integer LOG2_ROM_W  = LOG2_C0_LSB + LOG2_C0_W;
-
-/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,137 @@
+#include <quadmath.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+
+#include "svdpi.h"
+
+// Verilator compiles this file as C++.
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define MAX_INST 2
+#define SEGMENTS 512
+#define SEG_BITS 9
+#define ROUND_FRAC 17
+
+static uint64_t rng_state = 0xbb67ae8584caa73bull;
+static long checks_passed;
+static long checks_failed;
+static long outputs;
+static long misrounded;
+static long undecided;
+static double worst_error;  // in units of 2^-29
+static uint64_t worst_x;
+static int worst_inst;
+static long segment_hits[MAX_INST][SEGMENTS];
+static int segment_ends[MAX_INST][SEGMENTS];  // bit 0: first word, bit 1: last word
+
+// splitmix64
+uint64_t log2_rand64(void) {
+  uint64_t z = (rng_state += 0x9e3779b97f4a7c15ull);
+  z = (z ^ (z >> 30)) * 0xbf58476d1ce4e5b9ull;
+  z = (z ^ (z >> 27)) * 0x94d049bb133111ebull;
+  return z ^ (z >> 31);
+}
+
+static int msb_index(uint64_t x) {
+  int n = -1;
+  while (x) {
+    n++;
+    x >>= 1;
+  }
+  return n;
+}
+
+void tb_pass(void) { checks_passed++; }
+
+void tb_fail(const char* what) {
+  checks_failed++;
+  if (checks_failed <= 10) printf("failure: %s\n", what);
+}
+
+// Checks y * 2^-frac_w against log2(x) in binary128, and compares the
+// 17-bit rounding of y with the correctly rounded 17-bit value.
+void log2_check(int inst, uint64_t x, uint64_t y, int frac_w) {
+  __float128 exact = log2q((__float128)x);
+  __float128 got = (__float128)y / (__float128)((uint64_t)1 << frac_w);
+  double error = (double)fabsq((got - exact) * (__float128)(1 << 29));
+  int msb = msb_index(x);
+  int drop = frac_w - ROUND_FRAC;
+  uint64_t rounded = y >> drop;
+  uint64_t rest = y & ((1ull << drop) - 1);
+  __float128 scaled = exact * (__float128)(1 << ROUND_FRAC);
+  __float128 correct = floorq(scaled + 0.5Q);
+
+  outputs++;
+  if (x == 0) {
+    tb_fail("zero input issued");
+    return;
+  }
+
+  // segment of the normalized input, from its bits below the leading one
+  if (msb >= SEG_BITS) {
+    uint64_t below = x - (1ull << msb);
+    int segment = (int)(below >> (msb - SEG_BITS));
+    uint64_t offset = below & ((1ull << (msb - SEG_BITS)) - 1);
+    segment_hits[inst][segment]++;
+    if (offset == 0) segment_ends[inst][segment] |= 1;
+    if (offset == (1ull << (msb - SEG_BITS)) - 1 && msb > SEG_BITS) segment_ends[inst][segment] |= 2;
+  }
+
+  if (rest > (1ull << (drop - 1)) || (rest == (1ull << (drop - 1)) && (rounded & 1))) rounded++;
+  if (fabsq(scaled - floorq(scaled) - 0.5Q) < 1e-20Q) undecided++;
+  if ((__float128)rounded != correct) misrounded++;
+
+  if (error > worst_error) {
+    worst_error = error;
+    worst_x = x;
+    worst_inst = inst;
+  }
+  if (error < 1.0) {
+    checks_passed++;
+    return;
+  }
+  checks_failed++;
+  if (checks_failed <= 10) {
+    printf("error above 2^-29: inst %d x=%llu y=%09llx error=%.3f x 2^-29\n", inst, (unsigned long long)x,
+           (unsigned long long)y, error);
+  }
+}
+
+void tb_finish(int extra_failures) {
+  checks_failed += extra_failures;
+
+  // every segment needs its first and last word and a few points between
+  for (int inst = 0; inst < MAX_INST; inst++) {
+    int thin = 0;
+    for (int s = 0; s < SEGMENTS; s++) {
+      if (segment_hits[inst][s] < 8 || segment_ends[inst][s] != 3) thin++;
+    }
+    if (thin) {
+      printf("instance %d: %d segments without both ends and 8 points\n", inst, thin);
+      checks_failed++;
+    } else {
+      checks_passed++;
+    }
+  }
+
+  // the log2 features must round correctly far more often than 99.9 %
+  if (undecided || misrounded * 1000 >= outputs) {
+    checks_failed++;
+  } else {
+    checks_passed++;
+  }
+
+  printf("largest error %.4f x 2^-29 (instance %d, x=%llu), %ld of %ld outputs round to 17 bits "
+         "differently, %ld undecided\n",
+         worst_error, worst_inst, (unsigned long long)worst_x, misrounded, outputs, undecided);
+  printf("%ld passed, %ld failed\n", checks_passed, checks_failed);
+  fflush(stdout);
+  exit(checks_failed ? 1 : 0);
+}
+
+#ifdef __cplusplus
+}
+#endif
