@@ -231,6 +231,8 @@ static void load_command(hbd_ref_t *r) {
   if (r->load_armed) {
     uint64_t a = 1ull << (r->ecc_inj & 63u);
     uint64_t b = (r->ecc_inj >> HBD_ECC_INJ_DOUBLE) & 1u ? 1ull << ((r->ecc_inj >> 8) & 63u) : 0;
+    /* Both flips are applied as one XOR, so equal bits cancel and a bit
+       above 38 flips nothing. The specification does not say. */
     uint64_t flip = (a ^ b) & ((1ull << 39) - 1u);
 
     r->load_fault_word = r->ecc_inj_word & 0xFFFFFFu;
@@ -389,6 +391,7 @@ static void start_of_frame(hbd_ref_t *r, uint64_t cycle, int injected, ctx_t *c)
     c->bank = 0;
   }
 
+  /* An injected frame starts at a time the ports do not show */
   c->ts_known = r->ts_known && !injected;
   c->ts = r->ts_known ? ts_at(r, cycle) : 0;
   memcpy(c->set, r->live, sizeof(c->set));
@@ -431,6 +434,8 @@ static void run_injection(hbd_ref_t *r, uint64_t cycle) {
     for (uint32_t j = 0; j < r->inj_req_tiles; j++, addr += 128) {
       tile_t *t = &tiles[j];
 
+      /* Vectors wholly read before the erroring beat are taken as scored.
+         With read-ahead the block may see the error earlier. */
       if (ref_mem_err(r, addr, 128)) {
         aborted = 1;
         break;
@@ -440,6 +445,7 @@ static void run_injection(hbd_ref_t *r, uint64_t cycle) {
         for (int b = 0; b < 4; b++) w |= (uint32_t)ref_mem_byte(r, addr + 4u * (uint32_t)i + (uint32_t)b) << (8 * b);
         t->feat[i] = (int32_t)((w & 0xFFFFFFu) ^ 0x800000u) - 0x800000;
       }
+      t->fflags = 0;   /* an injected vector carries no default flags */
       ref_score_tile(r, &c, t, (int)j);
       if (c.rmode == 2) ref_tile_record(r, &c, t, (int)j, cycle);
     }
@@ -472,6 +478,8 @@ void hbd_ref_inject_done(hbd_ref_t *r, uint64_t cycle) {
 }
 
 /* PIXEL FRAME ENDS */
+/* A frame discarded before its first band passes its flags on to the next
+   frame that scores a band. One discarded later loses them. */
 static void frame_discard(hbd_ref_t *r, int counter) {
   ref_count(r, counter);
   ref_irq(r, HBD_IRQ_DISCARD);
@@ -496,6 +504,8 @@ static void frame_accept(hbd_ref_t *r, uint64_t cycle) {
   r->ing = ING_IDLE;
 }
 
+/* A band is scored once the tlast of its last line is transferred, so a
+   discard on that line or earlier drops the whole band. */
 static void band_done(hbd_ref_t *r, int band, uint64_t cycle) {
   ctx_t *c = &r->fctx;
 
@@ -603,6 +613,7 @@ void hbd_ref_beat(hbd_ref_t *r, uint64_t cycle, uint64_t tdata, int tuser, int t
   } else if (r->ing == ING_DROP) {
     return;
   } else if (r->ing == ING_IDLE) {
+    /* this includes beats before the first tuser after reset */
     ref_count(r, K_STRAY);
     return;
   }
@@ -699,7 +710,7 @@ static void ctrl_write(hbd_ref_t *r, uint64_t cycle, uint32_t v) {
       r->inj_req_addr = r->inj_addr;
       r->inj_req_frames = r->inj_frames;
       r->inj_req_tiles = r->inj_tiles;
-      r->inj_status = 0;
+      r->inj_status = 0;   /* count and ERR restart with each accepted request */
     }
   }
   if (v & HBD_BIT(HBD_CTRL_HIST_CLR)) r->hist_pend = 1;

@@ -169,6 +169,8 @@ void ref_decide(hbd_ref_t *r, const ctx_t *c, tile_t *tiles, uint64_t e0) {
   d.cls = tiles[win].cls;
   d.margin = tiles[win].margin;
   memcpy(d.score, tiles[win].score, sizeof(d.score));
+  /* An invalid frame still reports its raw hit in the record; only the
+     persistence entry and the trigger are forced to a miss. */
   d.hit = d.margin >= 0;
   d.tiles = c->tiles;
   d.e0 = e0;
