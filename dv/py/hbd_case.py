@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Builds one case's stimulus and cross-checks the model, the image and onnxruntime."""
-
 import json
 import pathlib
 import sys

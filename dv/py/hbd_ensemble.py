@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Tree ensembles for the build: random ones with data-driven thresholds and hand-built ones."""
-
 import numpy as np
 
 FEATURES_USED = 25

@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Synthetic EUV frames: quiet-Sun noise, ramped brightenings, saturated cores."""
-
 import json
 import pathlib
 import sys

@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Model images as the ground tool writes them, and deliberately broken ones."""
-
 import struct
 import zlib
 

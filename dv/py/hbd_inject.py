@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Feature-vector files for injection: 32 little-endian words a vector, frame by frame."""
-
 import numpy as np
 
 

@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Scores an ensemble with onnxruntime's tree-ensemble operator, in double precision."""
-
 import sys
 
 import numpy as np

@@ -1,5 +1,3 @@
-"""ctypes binding to the C reference model's frame and scoring helpers."""
-
 import ctypes
 import pathlib
 import subprocess

@@ -1,5 +1,4 @@
 #!/bin/sh
-# Builds every case's stimulus and cross-checks the C model, the images and onnxruntime.
 set -e
 root=$(cd "$(dirname "$0")/../.." && pwd)
 python3 -c "import numpy, onnx, onnxruntime" || { echo "0 passed, 1 failed (numpy, onnx or onnxruntime missing)"; exit 1; }

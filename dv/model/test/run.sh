@@ -1,5 +1,4 @@
 #!/bin/sh
-# Builds and runs the reference model's self-test.
 set -e
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 out="$root/build/model"
