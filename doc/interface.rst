@@ -212,7 +212,7 @@ frame ends in one of four ways:
 A short or long line discards the frame on that beat. A ``tuser`` beat always
 starts a new frame, so a missing line discards the old frame and the same
 beat is beat 0 of line 0 of the new one. A ``tuser`` beat that also has
-``tlast`` is a short line of the new frame. Every beat after an accepted or
+``tlast`` is a short line of the new frame. Every beat after reset, an accepted frame or a
 discarded frame until the next ``tuser`` is stray: it is counted in
 ``CNT_STRAY`` and dropped. A discarded frame is counted by its cause, raises
 ``IRQ_DISCARD``, leaves history and persistence as they were and produces no
@@ -434,7 +434,9 @@ A decision is invalid when any tree evaluation of the frame read an
 uncorrectable word, when the frame started with no LIVE bank, or when the
 frame's bank is marked corrupt at the time its decision is made. Persistence
 keeps the hits of the last n decided frames (k and n from the frame's set).
-A frame with the clear-persistence flag empties it first. A decided frame
+A frame with the clear-persistence flag empties it first. The clear acts when the
+frame's start reaches the decision logic, so it holds even when that frame is
+later discarded. A decided frame
 enters it as a hit when it hits and is valid, and as a miss otherwise. The
 frame triggers when it hits, it is valid and at least k of the last n entries,
 its own included, are hits. Only accepted pixel frames drive ``trigger_o``.
@@ -448,7 +450,7 @@ There are two banks. Each is EMPTY (0), LOADING (1), READY (2), LIVE (3) or
 RETIRING (4), shown in ``STATUS``. Both are EMPTY after reset.
 
 - ``CTRL.LOAD`` targets the bank that is not LIVE after any swap taken in the
-  same cycle. A READY target is overwritten. A RETIRING target is loaded once
+  same cycle, or bank 0 when no bank is LIVE. A READY target is overwritten. A RETIRING target is loaded once
   no frame holds it. The target goes to LOADING. A load command while a load is
   running is refused with ``LERR_BUSY`` and does not change either bank.
 - A load reads ``MODEL_LEN`` bytes from ``MODEL_ADDR``. It succeeds when the
@@ -509,7 +511,11 @@ image, and zero above. The CRC is that of IEEE 802.3 and zlib: polynomial
 
 ``LOAD_STATUS`` causes: 1 magic or format, 2 trees or depth, 3 classes out of
 range or a base word that is not a sign-extended 24-bit value, 4 length, 5
-CRC, 6 read response error, 7 load refused while busy.
+CRC, 6 read response error, 7 load refused while busy. The length is checked
+at the command. Otherwise the first failure in the order the image is read is
+reported: a read error on a header beat is cause 6, the header checks follow
+in the order 1, 2, 3 once the header has arrived, a read error on a later beat
+is cause 6, and the CRC is checked last.
 
 Stored words carry a Hsiao (39,32) code. ``ECC_INJ`` arms a test fault: the
 next time the loader writes body word ``ECC_INJ_WORD`` (counting from 0 at the
