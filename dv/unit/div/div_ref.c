@@ -340,8 +340,9 @@ void tb_fail(const char* what) {
   if (checks_failed <= 10) printf("failure: %s\n", what);
 }
 
-void tb_finish(int extra_failures) {
-  checks_failed += extra_failures;
+void tb_add_failures(int count) { checks_failed += count; }
+
+void tb_finish(void) {
   printf("saturated %ld, exact ties %ld\n", sat_seen, ties_seen);
   printf("%ld passed, %ld failed\n", checks_passed, checks_failed);
   fflush(stdout);

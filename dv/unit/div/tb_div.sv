@@ -2,9 +2,9 @@ module tb_div;
 
   `include "hbd_arith.vh"
 
-  localparam int INSTANCES = 3;
-  localparam int NUM_WIDTHS[INSTANCES] = '{88, 94, 96};
-  localparam int DEN_WIDTHS[INSTANCES] = '{87, 93, 95};
+  localparam int INSTANCES = 4;
+  localparam int NUM_WIDTHS[INSTANCES] = '{88, 94, 96, 62};
+  localparam int DEN_WIDTHS[INSTANCES] = '{87, 93, 95, 61};
   localparam int RANDOM_OPS = 210000;
   localparam int BURST_OPS = 50000;
   localparam longint RESET_CYCLE = 100000;
@@ -38,7 +38,8 @@ module tb_div;
     input int sat
   );
   import "DPI-C" function void tb_fail(input string what);
-  import "DPI-C" function void tb_finish(input int extra_failures);
+  import "DPI-C" function void tb_add_failures(input int count);
+  import "DPI-C" function void tb_finish();
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -145,6 +146,9 @@ module tb_div;
           issue(num, den, shift);
         end
         repeat (DIV_LAT + 2) idle();
+        @(posedge clk);
+        if (pending.size() != 0) tb_fail($sformatf("instance %0d: results missing", g));
+        tb_add_failures(int'(dut.u_hbd_div_checker.failures));
         inst_done[g] = 1'b1;
       end
 
@@ -175,20 +179,15 @@ module tb_div;
 
   // END OF TEST
   initial begin
-    int unsigned failures;
     wait (&inst_done);
-    repeat (4) @(posedge clk);
-    failures = g_inst[0].pending.size() + g_inst[1].pending.size() + g_inst[2].pending.size()
-             + g_inst[0].dut.u_hbd_div_checker.failures + g_inst[1].dut.u_hbd_div_checker.failures
-             + g_inst[2].dut.u_hbd_div_checker.failures;
-    tb_finish(int'(failures));
+    tb_finish();
   end
 
   // cycle watchdog
   initial begin
     wait (cycle == WATCHDOG_CYCLES);
     tb_fail("watchdog");
-    tb_finish(0);
+    tb_finish();
   end
 
 endmodule

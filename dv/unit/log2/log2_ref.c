@@ -10,7 +10,7 @@
 extern "C" {
 #endif
 
-#define MAX_INST 2
+#define MAX_INST 3
 #define SEGMENTS 512
 #define SEG_BITS 9
 #define ROUND_FRAC 17
@@ -100,8 +100,9 @@ void log2_check(int inst, uint64_t x, uint64_t y, int frac_w) {
   }
 }
 
-void tb_finish(int extra_failures) {
-  checks_failed += extra_failures;
+void tb_add_failures(int count) { checks_failed += count; }
+
+void tb_finish(void) {
 
   // every segment needs its first and last word and a few points between
   for (int inst = 0; inst < MAX_INST; inst++) {

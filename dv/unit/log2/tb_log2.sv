@@ -2,8 +2,8 @@ module tb_log2;
 
   `include "hbd_arith.vh"
 
-  localparam int INSTANCES = 2;
-  localparam int IN_WIDTHS[INSTANCES] = '{36, 34};
+  localparam int INSTANCES = 3;
+  localparam int IN_WIDTHS[INSTANCES] = '{36, 34, 24};
   localparam int INT_W = 6;
   localparam int FRAC_W = 30;
   localparam int RANDOM_OPS = 150000;
@@ -19,7 +19,8 @@ module tb_log2;
   );
   import "DPI-C" function void tb_pass();
   import "DPI-C" function void tb_fail(input string what);
-  import "DPI-C" function void tb_finish(input int extra_failures);
+  import "DPI-C" function void tb_add_failures(input int count);
+  import "DPI-C" function void tb_finish();
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -127,6 +128,9 @@ module tb_log2;
           issue(x == 0 ? 64'd1 : x);
         end
         repeat (LOG2_LAT + 2) idle();
+        @(posedge clk);
+        if (pending.size() != 0) tb_fail($sformatf("instance %0d: results missing", g));
+        tb_add_failures(int'(dut.u_hbd_log2_checker.failures));
         inst_done[g] = 1'b1;
       end
 
@@ -241,19 +245,15 @@ module tb_log2;
 
   // END OF TEST
   initial begin
-    int unsigned failures;
     wait (&inst_done);
-    repeat (4) @(posedge clk);
-    failures = g_inst[0].pending.size() + g_inst[1].pending.size()
-             + g_inst[0].dut.u_hbd_log2_checker.failures + g_inst[1].dut.u_hbd_log2_checker.failures;
-    tb_finish(int'(failures));
+    tb_finish();
   end
 
   // cycle watchdog
   initial begin
     wait (cycle == WATCHDOG_CYCLES);
     tb_fail("watchdog");
-    tb_finish(0);
+    tb_finish();
   end
 
 endmodule

@@ -51,8 +51,9 @@ void tb_fail(const char* what) {
   if (checks_failed <= 10) printf("failure: %s\n", what);
 }
 
-void tb_finish(int extra_failures) {
-  checks_failed += extra_failures;
+void tb_add_failures(int count) { checks_failed += count; }
+
+void tb_finish(void) {
   printf("%ld passed, %ld failed\n", checks_passed, checks_failed);
   fflush(stdout);
   exit(checks_failed ? 1 : 0);

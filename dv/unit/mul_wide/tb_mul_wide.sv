@@ -2,9 +2,9 @@ module tb_mul_wide;
 
   `include "hbd_arith.vh"
 
-  localparam int SHAPES = 6;
-  localparam int A_WIDTHS[SHAPES] = '{43, 34, 43, 36, 46, 64};
-  localparam int B_WIDTHS[SHAPES] = '{52, 52, 43, 56, 36, 64};
+  localparam int SHAPES = 8;
+  localparam int A_WIDTHS[SHAPES] = '{43, 34, 43, 36, 46, 64, 24, 30};
+  localparam int B_WIDTHS[SHAPES] = '{52, 52, 43, 56, 36, 64, 36, 30};
   localparam int RANDOM_OPS = 40000;
   localparam longint RESET_CYCLE = 30000;
 
@@ -19,7 +19,7 @@ module tb_mul_wide;
     input longint unsigned p_hi
   );
   import "DPI-C" function void tb_fail(input string what);
-  import "DPI-C" function void tb_finish(input int extra_failures);
+  import "DPI-C" function void tb_finish();
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -151,8 +151,9 @@ module tb_mul_wide;
           if (n >= RANDOM_OPS / 4 && mul_rand64() % 2 == 0) idle();
           issue(draw(A_W), draw(B_W));
         end
-        idle();
         repeat (MUL_LAT + 2) idle();
+        @(posedge clk);
+        if (pending.size() != 0) tb_fail($sformatf("shape %0d: results missing", g));
         shape_done[g] = 1'b1;
       end
 
@@ -185,19 +186,15 @@ module tb_mul_wide;
 
   // END OF TEST
   initial begin
-    int unsigned leftover;
     wait (&shape_done);
-    repeat (4) @(posedge clk);
-    leftover = g_shape[0].pending.size() + g_shape[1].pending.size() + g_shape[2].pending.size()
-             + g_shape[3].pending.size() + g_shape[4].pending.size() + g_shape[5].pending.size();
-    tb_finish(int'(leftover));
+    tb_finish();
   end
 
   // cycle watchdog
   initial begin
     wait (cycle == 400000);
     tb_fail("watchdog");
-    tb_finish(0);
+    tb_finish();
   end
 
 endmodule
