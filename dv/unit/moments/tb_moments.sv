@@ -1,0 +1,724 @@
+module tb_moments;
+
+  parameter int PIXEL_W = 16;
+  parameter int TILE_MAX = 512;
+  parameter int LANES = 16;
+  parameter int TREES = 256;
+  parameter int DEPTH = 6;
+
+  `include "hbd_params.vh"
+  `include "hbd_pixel.vh"
+
+  // REFERENCE MODEL
+  import "DPI-C" function void ref_param(
+    input string name,
+    input int value
+  );
+  import "DPI-C" function void ref_push_cfg(
+    input int w,
+    input int h,
+    input int tlog2,
+    input int x0,
+    input int y0,
+    input int tx,
+    input int ty,
+    input int ped,
+    input int sat,
+    input int thr
+  );
+  import "DPI-C" function void ref_edge(
+    input longint edge_num,
+    input bit xfer,
+    input longint unsigned tdata,
+    input bit tuser,
+    input bit tlast,
+    input bit inj_active,
+    input bit inj_cmd,
+    input bit hist_clr,
+    input bit hist_done,
+    input bit inj_exit,
+    input bit ctx_valid,
+    input bit apply_geom,
+    input bit [511:0] ctx,
+    input bit sof_req,
+    input bit inj_drop,
+    input bit last_beat,
+    input bit in_frame,
+    input bit hist_pend,
+    input bit [7:0] events,
+    input bit mom_valid,
+    input int mom_kind,
+    input int mom_tile,
+    input bit [1023:0] mom_data,
+    input bit rel_valid,
+    input bit rel_bank,
+    input bit rel_bank_valid
+  );
+  import "DPI-C" function int ref_finish(
+    input longint edge_num,
+    output int n_passed,
+    output int n_failed
+  );
+
+  // CLOCK AND RESET
+  bit clk;
+  bit rst_n;
+  longint edge_count;
+
+  always #1 clk = !clk;
+
+  // DUT
+  logic s_axis_tvalid;
+  wire s_axis_tready;
+  logic [63:0] s_axis_tdata;
+  logic s_axis_tuser;
+  logic s_axis_tlast;
+
+  logic [DIM_W-1:0] cfg_frame_w;
+  logic [DIM_W-1:0] cfg_frame_h;
+  logic [TLOG2_W-1:0] cfg_tile_log2;
+  logic [DIM_W-1:0] cfg_grid_x0;
+  logic [DIM_W-1:0] cfg_grid_y0;
+  logic [TILES_X_W-1:0] cfg_tiles_x;
+  logic [TILES_Y_W-1:0] cfg_tiles_y;
+  logic [15:0] cfg_pedestal;
+  logic [15:0] cfg_sat_level;
+  logic [15:0] cfg_bright_thr;
+
+  wire ing_sof_req;
+  logic reg_ctx_valid;
+  logic [CTX_W-1:0] reg_ctx;
+  logic reg_apply_geom;
+  logic reg_hist_clr;
+  logic hist_reset_done;
+  logic reg_inj_cmd;
+  logic inj_active;
+  logic inj_exit;
+
+  wire ing_beat_valid;
+  wire [ING_BEAT_W-1:0] ing_beat;
+  wire ing_ctx_valid;
+  wire [CTX_W-1:0] ing_ctx;
+  wire ing_last_beat;
+  wire ing_in_frame;
+  wire ing_hist_pend;
+  wire ev_accept;
+  wire ev_short;
+  wire ev_long;
+  wire ev_missing;
+  wire ev_stray;
+  wire ev_inj_drop;
+
+  wire mom_valid;
+  wire [1:0] mom_kind;
+  wire [TILE_IDX_W-1:0] mom_tile;
+  wire [MTOK_W-1:0] mom_data;
+  wire mom_release_valid;
+  wire mom_release_bank;
+  wire mom_release_bank_valid;
+
+  hbd_ingress #(
+      .PIXEL_W (PIXEL_W),
+      .TILE_MAX(TILE_MAX),
+      .LANES   (LANES),
+      .TREES   (TREES),
+      .DEPTH   (DEPTH)
+  ) u_ingress (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_axis_tvalid  (s_axis_tvalid),
+      .s_axis_tready  (s_axis_tready),
+      .s_axis_tdata   (s_axis_tdata),
+      .s_axis_tuser   (s_axis_tuser),
+      .s_axis_tlast   (s_axis_tlast),
+      .cfg_frame_w    (cfg_frame_w),
+      .cfg_frame_h    (cfg_frame_h),
+      .cfg_tile_log2  (cfg_tile_log2),
+      .cfg_grid_x0    (cfg_grid_x0),
+      .cfg_grid_y0    (cfg_grid_y0),
+      .cfg_tiles_x    (cfg_tiles_x),
+      .cfg_tiles_y    (cfg_tiles_y),
+      .cfg_pedestal   (cfg_pedestal),
+      .cfg_sat_level  (cfg_sat_level),
+      .cfg_bright_thr (cfg_bright_thr),
+      .ing_sof_req    (ing_sof_req),
+      .reg_ctx_valid  (reg_ctx_valid),
+      .reg_ctx        (reg_ctx),
+      .reg_apply_geom (reg_apply_geom),
+      .reg_hist_clr   (reg_hist_clr),
+      .hist_reset_done(hist_reset_done),
+      .reg_inj_cmd    (reg_inj_cmd),
+      .inj_active     (inj_active),
+      .inj_exit       (inj_exit),
+      .ing_beat_valid (ing_beat_valid),
+      .ing_beat       (ing_beat),
+      .ing_ctx_valid  (ing_ctx_valid),
+      .ing_ctx        (ing_ctx),
+      .ing_last_beat  (ing_last_beat),
+      .ing_in_frame   (ing_in_frame),
+      .ing_hist_pend  (ing_hist_pend),
+      .ev_accept      (ev_accept),
+      .ev_short       (ev_short),
+      .ev_long        (ev_long),
+      .ev_missing     (ev_missing),
+      .ev_stray       (ev_stray),
+      .ev_inj_drop    (ev_inj_drop)
+  );
+
+  hbd_moments #(
+      .PIXEL_W (PIXEL_W),
+      .TILE_MAX(TILE_MAX),
+      .LANES   (LANES),
+      .TREES   (TREES),
+      .DEPTH   (DEPTH)
+  ) u_moments (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ing_beat_valid        (ing_beat_valid),
+      .ing_beat              (ing_beat),
+      .ing_ctx_valid         (ing_ctx_valid),
+      .ing_ctx               (ing_ctx),
+      .mom_valid             (mom_valid),
+      .mom_kind              (mom_kind),
+      .mom_tile              (mom_tile),
+      .mom_data              (mom_data),
+      .mom_release_valid     (mom_release_valid),
+      .mom_release_bank      (mom_release_bank),
+      .mom_release_bank_valid(mom_release_bank_valid)
+  );
+
+  // STIMULUS
+  typedef struct {int w, h, tlog2, x0, y0, tx, ty, ped, sat, thr;} cfg_t;
+
+  typedef struct {
+    bit [63:0] data;
+    bit user;
+    bit last;
+    int gap;  // idle cycles before the beat
+    bit inj_set;  // change inj_active to inj_level with this beat
+    bit inj_level;
+    bit inj_cmd;  // pulse reg_inj_cmd in the cycle after this beat's edge
+  } beat_t;
+
+  typedef enum {
+    PAT_RANDOM,
+    PAT_SPOTS,
+    PAT_ONES,
+    PAT_SINGLE,
+    PAT_EMPTY_TILE
+  } pattern_t;
+
+  typedef enum {
+    CUT_NONE,
+    CUT_SHORT,
+    CUT_LONG,
+    CUT_MISSING
+  } cut_t;
+
+  typedef struct {
+    cfg_t c;
+    pattern_t pat;
+    cut_t cut;
+    int cut_line;
+    int cut_beat;
+    int strays;
+    int run;  // above zero, a run of this many one-beat tuser frames
+    int run_last_mask;  // tlast on run beat i when bit i is set
+    int gap;  // percent of beats that follow idle cycles
+    bit inj_set;  // set inj_active to inj_level with the last beat
+    bit inj_level;
+    bit inj_cmd;  // reg_inj_cmd in the first beat's S0 cycle
+  } spec_t;
+
+  // Scenario plan and beat queue. A class keeps the many calls of these
+  // methods from being inlined by Verilator, which made the build slow.
+  class stimulus;
+    beat_t beats[$];
+    spec_t specs[$];
+    cfg_t cfg_queue[$];
+    int gap_percent;
+    int single_x, single_y;
+
+    static function cfg_t make_cfg(int w, int h, int tlog2, int x0, int y0, int tx, int ty, int ped,
+                                   int sat, int thr);
+      cfg_t c;
+      c.w = w;
+      c.h = h;
+      c.tlog2 = tlog2;
+      c.x0 = x0;
+      c.y0 = y0;
+      c.tx = tx;
+      c.ty = ty;
+      c.ped = ped;
+      c.sat = (sat > 65535) ? 65535 : sat;
+      c.thr = thr;
+      return c;
+    endfunction
+
+    function void frame(cfg_t c, pattern_t pat, cut_t cut = CUT_NONE, int cut_line = 0,
+                        int cut_beat = 0, int strays = 0);
+      spec_t sp;
+      sp.c = c;
+      sp.pat = pat;
+      sp.cut = cut;
+      sp.cut_line = cut_line;
+      sp.cut_beat = cut_beat;
+      sp.strays = strays;
+      sp.run = 0;
+      sp.run_last_mask = 0;
+      sp.gap = gap_percent;
+      sp.inj_set = 0;
+      sp.inj_level = 0;
+      sp.inj_cmd = 0;
+      specs.push_back(sp);
+    endfunction
+
+    function void tuser_run(cfg_t c, int count, int last_mask);
+      frame(c, PAT_RANDOM);
+      specs[$].run = count;
+      specs[$].run_last_mask = last_mask;
+    endfunction
+
+    function bit [15:0] lane_value(pattern_t pat, cfg_t c, int x, int y);
+      int full = (1 << PIXEL_W) - 1;
+      bit [15:0] upper = 16'($urandom()) & ~16'(full);  // bits above PIXEL_W are ignored
+      int t = 1 << c.tlog2;
+      case (pat)
+        PAT_RANDOM: return upper | 16'($urandom_range(full, 0));
+        PAT_SPOTS:
+        if ($urandom_range(31, 0) == 0) return upper | 16'($urandom_range(full, 0));
+        else return upper | 16'(c.ped + $urandom_range(63, 0));
+        PAT_ONES: return 16'hffff;
+        PAT_SINGLE:
+        if (x == single_x && y == single_y) return upper | 16'(full);
+        else return upper | 16'($urandom_range(c.thr + c.ped, 0));
+        PAT_EMPTY_TILE:
+        if (x >= c.x0 + t && x < c.x0 + 2 * t && y >= c.y0 && y < c.y0 + t)
+          return upper | 16'($urandom_range(c.ped, 0));
+        else return upper | 16'($urandom_range(full, 0));
+        default: return 16'h0;
+      endcase
+    endfunction
+
+    function void push_beat(bit [63:0] data, bit user, bit last, int gap);
+      beat_t b;
+      b.data = data;
+      b.user = user;
+      b.last = last;
+      b.gap = (gap == 0 || $urandom_range(99, 0) >= gap) ? 0 : $urandom_range(4, 1);
+      b.inj_set = 0;
+      b.inj_level = 0;
+      b.inj_cmd = 0;
+      beats.push_back(b);
+    endfunction
+
+    // Beats of one spec. A frame is cut at (cut_line, cut_beat) by the given
+    // cause. A missing line ends the frame before that beat, so that the next
+    // frame's tuser takes its place. Stray beats follow a short or long line.
+    function void build_spec(spec_t sp);
+      int bpl = sp.c.w / 4;
+      int first = beats.size();
+      int frames = (sp.run > 0) ? sp.run : 1;
+      bit done = 0;
+      for (int f = 0; f < frames; f++) begin
+        cfg_queue.push_back(sp.c);
+        ref_push_cfg(sp.c.w, sp.c.h, sp.c.tlog2, sp.c.x0, sp.c.y0, sp.c.tx, sp.c.ty, sp.c.ped,
+                     sp.c.sat, sp.c.thr);
+      end
+      if (sp.run > 0) begin
+        for (int i = 0; i < sp.run; i++)
+        push_beat({$urandom(), $urandom()}, 1, sp.run_last_mask[i%32], sp.gap);
+      end else begin
+        for (int y = 0; y < sp.c.h && !done; y++) begin
+          for (int b = 0; b < bpl && !done; b++) begin
+            bit [63:0] d;
+            bit cut_here = (sp.cut != CUT_NONE) && (y == sp.cut_line) && (b == sp.cut_beat);
+            bit last = cut_here ? (sp.cut == CUT_SHORT) : (b == bpl - 1);
+            if (cut_here && sp.cut == CUT_MISSING) begin
+              done = 1;
+            end else begin
+              for (int k = 0; k < 4; k++) d[16*k+:16] = lane_value(sp.pat, sp.c, 4 * b + k, y);
+              push_beat(d, (y == 0 && b == 0), last, sp.gap);
+              if (cut_here) begin
+                for (int i = 0; i < sp.strays; i++)
+                push_beat({$urandom(), $urandom()}, 0, (i == sp.strays - 1), sp.gap);
+                done = 1;
+              end
+            end
+          end
+        end
+      end
+      if (beats.size() > first) begin
+        beats[first].inj_cmd = sp.inj_cmd;
+        beats[$].inj_set = sp.inj_set;
+        beats[$].inj_level = sp.inj_level;
+      end
+    endfunction
+
+    function cfg_t random_cfg(int max_side);
+      cfg_t c;
+      int   tl = $urandom_range((TILE_LOG2_MAX > 8) ? 8 : TILE_LOG2_MAX, TILE_LOG2_MIN);
+      int   t = 1 << tl;
+      int tx, ty, w, h, x0, y0;
+      int full = (1 << PIXEL_W) - 1;
+      while (t > max_side) begin
+        tl--;
+        t = t / 2;
+      end
+      tx = $urandom_range((max_side / t > 8) ? 8 : max_side / t, 1);
+      ty = $urandom_range(max_side / t, 1);
+      while (tx * ty > 64) ty--;
+      w = tx * t + 4 * $urandom_range((max_side - tx * t) / 4, 0);
+      h = ty * t + $urandom_range(max_side - ty * t, 0);
+      h = (h / 4) * 4;
+      if (h < ty * t) h = ty * t;
+      x0 = 4 * $urandom_range((w - tx * t) / 4, 0);
+      y0 = $urandom_range(h - ty * t, 0);
+      c = make_cfg(
+          w,
+          h,
+          tl,
+          x0,
+          y0,
+          tx,
+          ty,
+          $urandom_range(
+              full / 8, 0
+          ),
+          $urandom_range(
+              full + 100, full / 2
+          ),
+          $urandom_range(
+              full / 2, 0)
+      );
+      return c;
+    endfunction
+  endclass
+
+  stimulus stim = new();
+  int pulse_percent;  // sideband pulse rate, per 1000 cycles
+
+  // DRIVER
+  int gap_left;
+  bit beat_armed;
+  beat_t cur_beat;
+
+  // start-of-frame answer two cycles after each request
+  bit ctx_due;
+  cfg_t ctx_cfg;
+  int bank_pattern;
+
+  function automatic bit [CTX_W-1:0] random_ctx();
+    bit [CTX_W-1:0] x;
+    for (int i = 0; i < CTX_W; i += 32) x[i+:32] = $urandom();
+    x[CTX_INJECTED] = 0;
+    x[CTX_HIST_RESET] = 0;
+    x[CTX_CLR_PERSIST] = 0;
+    return x;
+  endfunction
+
+  always @(posedge clk) begin
+    bit [511:0] ctx_wide;
+    bit [1023:0] data_wide;
+    bit [7:0] events;
+    bit xfer;
+    xfer = s_axis_tvalid && s_axis_tready;
+    ctx_wide = '0;
+    ctx_wide[CTX_W-1:0] = reg_ctx;
+    data_wide = '0;
+    data_wide[MTOK_W-1:0] = mom_data;
+    events = {3'b000, ev_stray, ev_missing, ev_long, ev_short, ev_accept};
+    edge_count <= edge_count + 1;
+    if (rst_n) begin
+      ref_edge(edge_count, xfer, s_axis_tdata, s_axis_tuser, s_axis_tlast, inj_active, reg_inj_cmd,
+               reg_hist_clr, hist_reset_done, inj_exit, reg_ctx_valid, reg_apply_geom, ctx_wide,
+               ing_sof_req, ev_inj_drop, ing_last_beat, ing_in_frame, ing_hist_pend, events,
+               mom_valid, 32'(mom_kind), 32'(mom_tile), data_wide, mom_release_valid,
+               mom_release_bank, mom_release_bank_valid);
+    end
+
+    // context answer
+    reg_ctx_valid  <= ctx_due;
+    reg_apply_geom <= ctx_due && ($urandom_range(3, 0) == 0);
+    if (ctx_due) begin
+      reg_ctx        <= random_ctx();
+      cfg_frame_w    <= DIM_W'(ctx_cfg.w);
+      cfg_frame_h    <= DIM_W'(ctx_cfg.h);
+      cfg_tile_log2  <= TLOG2_W'(ctx_cfg.tlog2);
+      cfg_grid_x0    <= DIM_W'(ctx_cfg.x0);
+      cfg_grid_y0    <= DIM_W'(ctx_cfg.y0);
+      cfg_tiles_x    <= TILES_X_W'(ctx_cfg.tx);
+      cfg_tiles_y    <= TILES_Y_W'(ctx_cfg.ty);
+      cfg_pedestal   <= 16'(ctx_cfg.ped);
+      cfg_sat_level  <= 16'(ctx_cfg.sat);
+      cfg_bright_thr <= 16'(ctx_cfg.thr);
+    end
+    ctx_due <= 0;
+    if (rst_n && (ing_sof_req || ev_inj_drop)) begin
+      if (stim.cfg_queue.size() == 0) $fatal(1, "start of frame with no configuration queued");
+      if (ing_sof_req) begin
+        ctx_due <= 1;
+        ctx_cfg <= stim.cfg_queue[0];
+      end
+      void'(stim.cfg_queue.pop_front());
+    end
+
+    // sideband pulses
+    reg_hist_clr    <= ($urandom_range(999, 0) < pulse_percent);
+    hist_reset_done <= ($urandom_range(999, 0) < pulse_percent);
+    inj_exit        <= ($urandom_range(999, 0) < pulse_percent);
+    reg_inj_cmd     <= 0;
+
+    // beat driver
+    if (xfer && beat_armed && cur_beat.inj_cmd) reg_inj_cmd <= 1;
+    if (xfer) beat_armed = 0;
+    if (!beat_armed && stim.beats.size() > 0 && rst_n) begin
+      cur_beat   = stim.beats.pop_front();
+      beat_armed = 1;
+      gap_left   = cur_beat.gap;
+      if (cur_beat.inj_set) inj_active <= cur_beat.inj_level;
+    end
+    if (beat_armed && gap_left == 0) begin
+      s_axis_tvalid <= 1;
+      s_axis_tdata  <= cur_beat.data;
+      s_axis_tuser  <= cur_beat.user;
+      s_axis_tlast  <= cur_beat.last;
+    end else begin
+      s_axis_tvalid <= 0;
+      s_axis_tdata  <= {$urandom(), $urandom()};
+      s_axis_tuser  <= 1'($urandom());
+      s_axis_tlast  <= 1'($urandom());
+      if (beat_armed) gap_left--;
+    end
+  end
+
+  task automatic run_queue();
+    foreach (stim.specs[i]) stim.build_spec(stim.specs[i]);
+    stim.specs.delete();
+    while (stim.beats.size() > 0 || beat_armed) @(posedge clk);
+    repeat (64) @(posedge clk);
+  endtask
+
+  // SCENARIOS
+  task automatic suite_default();
+    cfg_t c;
+    int   full = (1 << PIXEL_W) - 1;
+
+    // random frames, with and without gaps, back to back
+    $display("random frames");
+    stim.gap_percent = 20;
+    for (int i = 0; i < 4; i++)
+      stim.frame(stim.random_cfg(256), (i % 2 == 1) ? PAT_SPOTS : PAT_RANDOM);
+    stim.gap_percent = 0;
+    for (int i = 0; i < 4; i++)
+      stim.frame(stim.random_cfg(320), (i % 2 == 1) ? PAT_RANDOM : PAT_SPOTS);
+    run_queue();
+
+    // geometry change between back-to-back frames
+    $display("geometry change back to back");
+    stim.frame(stim.make_cfg(256, 256, 7, 0, 0, 2, 2, 10, 4000, 900), PAT_RANDOM);
+    stim.frame(stim.make_cfg(128, 128, 6, 0, 0, 2, 2, 300, 60000, 20), PAT_SPOTS);
+    stim.frame(stim.make_cfg(384, 256, 7, 128, 0, 2, 2, 0, full + 1, 500), PAT_RANDOM);
+    run_queue();
+
+    // all ones at T = 512
+    if (TILE_MAX >= 512) begin
+      $display("all-ones tile at T = 512");
+      stim.frame(stim.make_cfg(512, 512, 9, 0, 0, 1, 1, 0, full, 0), PAT_ONES);
+      run_queue();
+    end
+
+    // single bright pixel and an empty tile
+    $display("single bright pixel, empty tile");
+    stim.gap_percent = 30;
+    stim.single_x = 64 + 17;
+    stim.single_y = 30;
+    stim.frame(stim.make_cfg(192, 128, 6, 0, 0, 3, 2, 20, full, 1000), PAT_SINGLE);
+    stim.frame(stim.make_cfg(256, 128, 6, 64, 0, 3, 2, 2000, full, 100), PAT_EMPTY_TILE);
+    run_queue();
+
+    // each discard cause at each place, a good frame after each
+    $display("discards");
+    stim.gap_percent = 10;
+    c = stim.make_cfg(256, 192, 6, 64, 64, 3, 2, 50, 60000, 2000);
+    for (int cause = 1; cause <= 3; cause++) begin
+      cut_t cut = cut_t'(cause);
+      // first line
+      stim.frame(c, PAT_SPOTS, cut, 0, (cut == CUT_LONG) ? 63 : 20, 3);
+      stim.frame(c, PAT_SPOTS);
+      // band's last line, after the band's first tile has left
+      stim.frame(c, PAT_RANDOM, cut, 127, (cut == CUT_LONG) ? 63 : 45, 2);
+      stim.frame(c, PAT_RANDOM);
+      // frame's last line
+      stim.frame(c, PAT_SPOTS, cut, 191, (cut == CUT_LONG) ? 63 : 40, 0);
+      stim.frame(c, PAT_SPOTS);
+      // last beat
+      stim.frame(c, PAT_RANDOM, cut, 191, (cut == CUT_SHORT) ? 62 : 63, 1);
+      stim.frame(c, PAT_RANDOM);
+    end
+    run_queue();
+
+    // tuser glitches, with frequent flag pulses so that the flags travel
+    $display("tuser on consecutive beats and held for a line");
+    stim.gap_percent = 0;
+    pulse_percent = 150;
+    c = stim.make_cfg(128, 128, 6, 0, 0, 2, 2, 0, full, 3000);
+    for (int i = 0; i < 6; i++) begin
+      stim.tuser_run(c, 3 + i, 32'h0000_0024 >> i);
+      stim.frame(c, PAT_SPOTS);
+    end
+    stim.tuser_run(c, 32, 32'h8000_0000);
+    stim.frame(c, PAT_RANDOM);
+    stim.gap_percent = 25;
+    for (int i = 0; i < 4; i++) begin
+      stim.tuser_run(c, 5, 32'h0000_000a);
+      stim.frame(c, PAT_RANDOM, CUT_MISSING, 70, 5);
+    end
+    stim.frame(c, PAT_RANDOM);
+    run_queue();
+    pulse_percent = 5;
+
+    // frames dropped for injection
+    $display("frames dropped for injection");
+    stim.gap_percent = 0;
+    stim.frame(c, PAT_SPOTS, CUT_MISSING, 64, 10);
+    stim.specs[$].inj_set   = 1;
+    stim.specs[$].inj_level = 1;
+    stim.frame(c, PAT_SPOTS);
+    stim.frame(c, PAT_SPOTS, CUT_SHORT, 3, 3, 4);
+    stim.frame(c, PAT_SPOTS);
+    stim.specs[$].inj_set   = 1;
+    stim.specs[$].inj_level = 0;
+    stim.frame(c, PAT_RANDOM);
+    stim.frame(c, PAT_RANDOM, CUT_MISSING, 100, 0);
+    stim.frame(c, PAT_RANDOM);
+    stim.specs[$].inj_cmd = 1;
+    stim.frame(c, PAT_RANDOM);
+    stim.frame(c, PAT_RANDOM);
+    stim.specs[$].inj_cmd = 1;
+    stim.tuser_run(c, 3, 32'h0);
+    stim.frame(c, PAT_RANDOM);
+    run_queue();
+  endtask
+
+  task automatic suite_large();
+    int full = (1 << PIXEL_W) - 1;
+    $display("all-ones tile at T = %0d", TILE_MAX);
+    stim.frame(stim.make_cfg(TILE_MAX, TILE_MAX, TILE_LOG2_MAX, 0, 0, 1, 1, 0, full, 0), PAT_ONES);
+    stim.gap_percent = 10;
+    stim.frame(stim.make_cfg(1024, 128, 6, 512, 0, 8, 2, 100, 60000, 5000), PAT_SPOTS);
+    run_queue();
+  endtask
+
+  task automatic suite_small();
+    cfg_t c;
+    int   full = (1 << PIXEL_W) - 1;
+    $display("random frames");
+    stim.gap_percent = 15;
+    for (int i = 0; i < 6; i++)
+      stim.frame(stim.random_cfg(256), (i % 2 == 1) ? PAT_SPOTS : PAT_RANDOM);
+    stim.frame(stim.make_cfg(64, 64, 6, 0, 0, 1, 1, 0, full, 0), PAT_ONES);
+    run_queue();
+    $display("discards and tuser glitches");
+    c = stim.make_cfg(192, 128, 6, 0, 0, 3, 2, 30, 3000, 600);
+    stim.frame(c, PAT_SPOTS, CUT_SHORT, 63, 30, 2);
+    stim.frame(c, PAT_SPOTS, CUT_LONG, 127, 47, 2);
+    stim.frame(c, PAT_SPOTS, CUT_MISSING, 127, 47);
+    stim.tuser_run(c, 48, 32'h4000_0001);
+    stim.frame(c, PAT_RANDOM);
+    run_queue();
+  endtask
+
+  // MAIN
+  initial begin
+    string suite;
+    int n_passed, n_failed;
+    if (!$value$plusargs("suite=%s", suite)) suite = "default";
+
+    ref_param("PIXEL_W", PIXEL_W);
+    ref_param("TILE_LOG2_MAX", TILE_LOG2_MAX);
+    ref_param("M00_W", M00_W);
+    ref_param("M10_W", M10_W);
+    ref_param("M20_W", M20_W);
+    ref_param("CNT_W", CNT_W);
+    ref_param("SET_M00_LSB", SET_M00_LSB);
+    ref_param("SET_M10_LSB", SET_M10_LSB);
+    ref_param("SET_M01_LSB", SET_M01_LSB);
+    ref_param("SET_M20_LSB", SET_M20_LSB);
+    ref_param("SET_M11_LSB", SET_M11_LSB);
+    ref_param("SET_M02_LSB", SET_M02_LSB);
+    ref_param("MOM_ALL_LSB", MOM_ALL_LSB);
+    ref_param("MOM_BRIGHT_LSB", MOM_BRIGHT_LSB);
+    ref_param("MOM_NBRIGHT_LSB", MOM_NBRIGHT_LSB);
+    ref_param("MOM_NSAT_LSB", MOM_NSAT_LSB);
+    ref_param("MOM_PEAK_LSB", MOM_PEAK_LSB);
+    ref_param("CTX_W", CTX_W);
+    ref_param("CTX_HIST_RESET", CTX_HIST_RESET);
+    ref_param("CTX_CLR_PERSIST", CTX_CLR_PERSIST);
+    ref_param("CTX_INJECTED", CTX_INJECTED);
+    ref_param("CTX_BANK", CTX_BANK);
+    ref_param("CTX_BANK_VALID", CTX_BANK_VALID);
+    ref_param("EOF_ACCEPTED", EOF_ACCEPTED);
+    ref_param("EOF_BANK", EOF_BANK);
+    ref_param("EOF_BANK_VALID", EOF_BANK_VALID);
+    ref_param("EOF_INJECTED", EOF_INJECTED);
+    ref_param("TOK_TILE", 32'(TOK_TILE));
+    ref_param("TOK_SOF", 32'(TOK_SOF));
+    ref_param("TOK_EOF", 32'(TOK_EOF));
+    ref_param("ING_ACCEPT_DLY", ING_ACCEPT_DLY);
+    ref_param("LAT_FRONT", LAT_FRONT);
+
+    if (MTOK_W > 1024 || CTX_W > 512) $fatal(1, "token wider than the model interface");
+
+    s_axis_tvalid    = 0;
+    s_axis_tdata     = 0;
+    s_axis_tuser     = 0;
+    s_axis_tlast     = 0;
+    reg_ctx_valid    = 0;
+    reg_ctx          = 0;
+    reg_apply_geom   = 0;
+    reg_hist_clr     = 0;
+    hist_reset_done  = 0;
+    reg_inj_cmd      = 0;
+    inj_active       = 0;
+    inj_exit         = 0;
+    cfg_frame_w      = 256;
+    cfg_frame_h      = 256;
+    cfg_tile_log2    = 6;
+    cfg_grid_x0      = 0;
+    cfg_grid_y0      = 0;
+    cfg_tiles_x      = 4;
+    cfg_tiles_y      = 4;
+    cfg_pedestal     = 0;
+    cfg_sat_level    = 16'hffff;
+    cfg_bright_thr   = 16'hffff;
+    stim.gap_percent = 0;
+    pulse_percent    = 5;
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1;
+    repeat (5) @(posedge clk);
+
+    case (suite)
+      "default": suite_default();
+      "large":   suite_large();
+      "small":   suite_small();
+      default:   $fatal(1, "unknown suite %s", suite);
+    endcase
+
+    void'(ref_finish(edge_count, n_passed, n_failed));
+    $display("%0d passed, %0d failed", n_passed, n_failed);
+    if (n_failed != 0) $fatal(1, "moments testbench failed");
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    static longint limit = 4_000_000;
+    void'($value$plusargs("max_cycles=%d", limit));
+    wait (edge_count >= limit);
+    $display("0 passed, 1 failed");
+    $fatal(1, "watchdog: %0d cycles", limit);
+  end
+
+endmodule
