@@ -185,19 +185,24 @@ read always goes first.
    * - node level d, per lane
      - 2 x 16 x 2^d x 39, d = 0 to 5
      - 96
-     - level 0 and 1 on register-file macros, 2 to 5 on fakeram7 2048x39
+     - level 0 on one fakeram 32x46, level 1 on two fakeram 64x20, levels 2 to 5 on 1 to 8 fakeregfile 128x64
    * - leaves, per lane
      - 2,048 x 39
      - 16
-     - fakeram7 2048x39
+     - one fakeram7 2048x39
    * - history
      - 576 entries, split by field
-     - 5
-     - register-file and SRAM shapes
+     - several
+     - fakeregfile 128x64 tiles
    * - record buffer
      - 144 x 128 (9 records)
      - 1
-     - fakeregfile 128x64, tiled
+     - fakeregfile 128x64, 2 x 2 tiles
+
+The RAM wrappers pick each array's shape by the smallest footprint including
+the placement halo, which puts the middle node levels on tiles of the 128x64
+register file rather than on one 2048x39 SRAM each. That is about 2.4 times
+less area per lane at the cost of about 300 macros in the default build.
    * - band accumulators
      - 8 x about 600 bits
      - 1
