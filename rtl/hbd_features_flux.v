@@ -68,7 +68,7 @@ module hbd_features_flux #(
   // every 16 cycles until T_OUT.
   localparam integer T_FLAGS = T_LADD + LS_DPEAK + ADD_LAT;
   localparam integer T_EARLY = T_LADD + LS_RND_MIN + ADD_LAT + 1;
-  localparam integer STAGES = (T_OUT - T_EARLY + 15) / 16;
+  localparam integer STAGES = (T_OUT - T_EARLY + II - 1) / II;
 
   localparam integer E_DPEAK = 0;
   localparam integer E_LOGFLUX_A = E_DPEAK + FEAT_W;
@@ -96,7 +96,7 @@ module hbd_features_flux #(
   input [AGE_W-1:0] age;  // each unit taps only its own offsets
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // TILE TOKEN, VALID FOR 16 CYCLES FROM OFFSET 1
+  // TILE TOKEN, HELD FOR 16 CYCLES FROM T_TOK
   input [M00_W-1:0] tok_na;
   input [M00_W-1:0] tok_nb;
   input tok_a_empty;
@@ -314,7 +314,7 @@ module hbd_features_flux #(
         end
       end else begin : g_next
         always @(posedge clk) begin
-          if (age[T_EARLY+16*(stage-1)]) early_q[stage] <= early_q[stage-1];
+          if (age[T_EARLY+II*(stage-1)]) early_q[stage] <= early_q[stage-1];
         end
       end
     end

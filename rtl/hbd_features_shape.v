@@ -60,10 +60,11 @@ module hbd_features_shape #(
 
   // WIDE ADDER STEPS (offset T_SUB + step)
   // A step that matches a multiplier step subtracts that step's products.
+  // The other four use steps the multipliers leave free for ADD_LAT = 3.
   localparam integer AS_ELN_A = MS_MU02A + ADD_LAT;  // mu20A - mu02A, mu02A from the adder output
   localparam integer AS_ELN_B = MS_MU02B + ADD_LAT;  // mu20B - mu02B, mu02B from the adder output
-  localparam integer AS_ELD_A = 9;  // mu20A + mu02A
-  localparam integer AS_ELD_B = 14;  // mu20B + mu02B
+  localparam integer AS_ELD_A = 9;  // mu20A + mu02A, divisor of ELONG_A
+  localparam integer AS_ELD_B = 14;  // mu20B + mu02B, divisor of ELONG_B
 
   // DIVIDER STEPS (offset T_DIV + step)
   localparam integer DV_CX_A = 0;
@@ -113,7 +114,7 @@ module hbd_features_shape #(
   input [AGE_W-1:0] age;  // each unit taps only its own offsets
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // TILE TOKEN, VALID FOR 16 CYCLES FROM OFFSET 1
+  // TILE TOKEN, HELD FOR 16 CYCLES FROM T_TOK
   input [SET_W-1:0] tok_set_a;
   input [SET_W-1:0] tok_set_b;
   input tok_a_empty;
@@ -131,11 +132,13 @@ module hbd_features_shape #(
   output [FVEC_W-1:0] out_vec;
   output [FEATURES-1:0] out_flags;
 
-  // Products go straight from the multipliers into the wide adder, and six
-  // numerators and two divisors straight from the adder into the divider.
+  // Products go straight from the multipliers into the wide adder, and
+  // wide adder step s feeds divider step s + 1 straight from its output.
   // Token and history inputs are read only while they hold this tile.
-  localparam SCHEDULE_OK = (T_SUB == T_MUL + MUL_LAT)
-                        && (T_DIV + DV_COV_A == T_SUB + MS_MU11A + ADD_LAT)
+  localparam SCHEDULE_OK = (ADD_LAT == 3) && (T_SUB == T_MUL + MUL_LAT)
+                        && (T_DIV == T_SUB + ADD_LAT - 1)
+                        && (MS_MU11A + 1 == DV_COV_A) && (AS_ELD_A + 1 == DV_ELONG_A)
+                        && (MS_OFFX + 1 == DV_OFFX) && (AS_ELD_B + 1 == DV_ELONG_B)
                         && (T_OUT == T_DIVOUT + DIV_OPS - 1) && (AGE_W > T_OUT)
                         && (T_MUL >= T_TOK) && (T_MUL + MS_DCY <= T_TOK + II - 1)
                         && (T_DIV + DV_CY_B <= T_TOK + II - 1)
