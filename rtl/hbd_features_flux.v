@@ -304,21 +304,14 @@ module hbd_features_flux #(
   };
 
   reg [E_W-1:0] early_q[1:STAGES];
+  integer stage;
 
-  genvar stage;
-  generate
-    for (stage = 1; stage <= STAGES; stage = stage + 1) begin : g_carry
-      if (stage == 1) begin : g_first
-        always @(posedge clk) begin
-          if (age[T_EARLY]) early_q[stage] <= early_s0;
-        end
-      end else begin : g_next
-        always @(posedge clk) begin
-          if (age[T_EARLY+II*(stage-1)]) early_q[stage] <= early_q[stage-1];
-        end
-      end
+  always @(posedge clk) begin
+    if (age[T_EARLY]) early_q[1] <= early_s0;
+    for (stage = 2; stage <= STAGES; stage = stage + 1) begin
+      if (age[T_EARLY+II*(stage-1)]) early_q[stage] <= early_q[stage-1];
     end
-  endgenerate
+  end
 
   wire [E_W-1:0] early = early_q[STAGES];
   wire [EF_W-1:0] early_flags = early[E_FLAGS+:EF_W];

@@ -457,21 +457,22 @@ module hbd_features_shape #(
   // QUOTIENTS
   // A quotient slot that carries no result takes the feature's default.
   // Only this tile can use the divider output in its result window.
-  reg  [FEAT_W-1:0] res_q   [0:DIV_OPS-2];
-  reg  [DIV_OPS-2:0] res_dflt_q;
+  reg [FEAT_W-1:0] res_q[0:DIV_OPS-2];
+  reg [DIV_OPS-2:0] res_dflt_q;
+  integer r;
+
+  always @(posedge clk) begin
+    for (r = 0; r < DIV_OPS - 1; r = r + 1) begin
+      if (age[T_DIVOUT+r]) begin
+        res_q[r] <= div_out_valid ? div_out_q : (r <= DV_CY_B) ? FEAT_HALF : {FEAT_W{1'b0}};
+        res_dflt_q[r] <= ~div_out_valid;
+      end
+    end
+  end
 
   genvar res;
   generate
     for (res = 0; res < DIV_OPS - 1; res = res + 1) begin : g_result
-      localparam [FEAT_W-1:0] DFLT = (res <= DV_CY_B) ? FEAT_HALF : {FEAT_W{1'b0}};
-
-      always @(posedge clk) begin
-        if (age[T_DIVOUT+res]) begin
-          res_q[res]      <= div_out_valid ? div_out_q : DFLT;
-          res_dflt_q[res] <= ~div_out_valid;
-        end
-      end
-
       assign out_vec[div_slot(res)*FEAT_W+:FEAT_W] = res_q[res];
       assign out_flags[div_slot(res)] = res_dflt_q[res];
     end
