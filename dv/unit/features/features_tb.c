@@ -189,8 +189,8 @@ static void gen_tile(int kind, int level, uint16_t *ped, uint16_t *sat, uint16_t
   }
 }
 
-/* Builds one tile, keeps its expected features and returns nothing; the
-   moment fields are read back with feat_mom. */
+/* Builds one tile and queues its expected features. The testbench reads
+   the moment fields back with feat_mom. */
 void feat_tile(int tile, int kind, int level) {
   uint16_t ped, sat, thr;
   expect_t *e;
