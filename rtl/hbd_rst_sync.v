@@ -5,18 +5,21 @@ module hbd_rst_sync (
     output rst_n_out
 );
 
-  localparam integer STAGES = 2;
-
-  reg [STAGES-1:0] sync_q;
+  // Two separate flops, because the second one drives asynchronous resets
+  // and must not share a vector with the first one's data path.
+  reg meta_q;
+  reg sync_q;
 
   always @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin
-      sync_q <= {STAGES{1'b0}};
+      meta_q <= 1'b0;
+      sync_q <= 1'b0;
     end else begin
-      sync_q <= {sync_q[STAGES-2:0], 1'b1};
+      meta_q <= 1'b1;
+      sync_q <= meta_q;
     end
   end
 
-  assign rst_n_out = sync_q[STAGES-1];
+  assign rst_n_out = sync_q;
 
 endmodule

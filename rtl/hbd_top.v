@@ -70,9 +70,11 @@ module hbd_top #(
     output irq_o
 );
 
+  /* verilator lint_off UNUSEDPARAM */  // shared includes, each unit uses a subset
   `include "hbd_params.vh"
   `include "hbd_pixel.vh"
   `include "hbd_score.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   // RESET
   wire rst_sync_n;
