@@ -19,7 +19,7 @@ ci: lint elab test
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
 
-lint-%:
+$(addprefix lint-,$(BUILDS)): lint-%:
 	@mkdir -p $(BUILD_DIR)/lint
 	$(VERILATOR) --lint-only -Wall --top-module hbd_top -f rtl/build_$*.f
 	$(SLANG) --quiet --top hbd_top -f rtl/build_$*.f
@@ -36,7 +36,7 @@ elab:
 test: $(addprefix test-,$(TESTS))
 	@bash dv/summary.sh $(BUILD_DIR)/logs $(TESTS)
 
-test-%:
+$(addprefix test-,$(TESTS)): test-%:
 	@mkdir -p $(BUILD_DIR)/logs
 	@bash dv/run_test.sh $* $(BUILD_DIR)/logs/$*.log
 
