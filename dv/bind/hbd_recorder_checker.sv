@@ -14,6 +14,14 @@ module hbd_recorder_checker #(
     input logic             rec_busy,
     input logic [OCC_W-1:0] occ_q,
     input logic [      1:0] stg_valid_q,
+    input logic             stg_head_q,
+    input logic             stg_tail_q,
+    input logic [OCC_W-1:0] ready_q,
+    input logic [      1:0] ax_state_q,
+    input logic             mk_q,
+    input logic             mk_drop_q,
+    input logic             b_ok_q,
+    input logic             b_fail_q,
     input logic             m_axi_awvalid,
     input logic             m_axi_awready,
     input logic [     31:0] m_axi_awaddr,
@@ -83,6 +91,24 @@ module hbd_recorder_checker #(
 
   a_staged_is_buffered :
   assert property (@(posedge clk) disable iff (!rst_n) 32'($countones(stg_valid_q)) <= 32'(occ_q));
+
+  // Every accepted record sits in a staging register, in the buffer waiting
+  // for the bus, or in the burst in progress. The same invariants close the
+  // k-induction of the formal proof.
+  wire [1:0] stg_count = 2'(stg_valid_q[0]) + 2'(stg_valid_q[1]);
+
+  a_occupancy_placed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(occ_q) == 32'(stg_count) + 32'(ready_q) + 32'(ax_state_q != 2'd0));
+
+  a_inflight_lags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(rec_inflight) + 32'(mk_q && !mk_drop_q) == 32'(occ_q) + 32'(b_ok_q || b_fail_q));
+
+  a_staging_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((stg_count == 2'd1) == (stg_head_q != stg_tail_q)) &&
+          (stg_valid_q[stg_head_q] == (stg_count != 2'd0)));
 
   a_accept_needs_result :
   assert property (@(posedge clk) disable iff (!rst_n) er_accept |-> er_valid);
@@ -182,6 +208,14 @@ bind hbd_recorder hbd_recorder_checker #(
     .rec_busy       (rec_busy),
     .occ_q          (occ_q),
     .stg_valid_q    (stg_valid_q),
+    .stg_head_q     (stg_head_q),
+    .stg_tail_q     (stg_tail_q),
+    .ready_q        (ready_q),
+    .ax_state_q     (ax_state_q),
+    .mk_q           (mk_q),
+    .mk_drop_q      (mk_drop_q),
+    .b_ok_q         (b_ok_q),
+    .b_fail_q       (b_fail_q),
     .m_axi_awvalid  (m_axi_awvalid),
     .m_axi_awready  (m_axi_awready),
     .m_axi_awaddr   (m_axi_awaddr),
