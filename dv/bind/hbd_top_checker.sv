@@ -1,0 +1,338 @@
+// Protocol checker on every port of hbd_top.
+module hbd_top_checker (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         s_axis_tvalid,
+    input logic         s_axis_tready,
+    input logic [ 63:0] s_axis_tdata,
+    input logic         s_axis_tuser,
+    input logic         s_axis_tlast,
+    input logic         apb_psel,
+    input logic         apb_penable,
+    input logic         apb_pwrite,
+    input logic [ 11:0] apb_paddr,
+    input logic [ 31:0] apb_pwdata,
+    input logic [  3:0] apb_pstrb,
+    input logic [  2:0] apb_pprot,
+    input logic [ 31:0] apb_prdata,
+    input logic         apb_pready,
+    input logic         apb_pslverr,
+    input logic         m_axi_arvalid,
+    input logic         m_axi_arready,
+    input logic [ 31:0] m_axi_araddr,
+    input logic [  7:0] m_axi_arlen,
+    input logic [  2:0] m_axi_arsize,
+    input logic [  1:0] m_axi_arburst,
+    input logic [  3:0] m_axi_arid,
+    input logic [  3:0] m_axi_arcache,
+    input logic [  2:0] m_axi_arprot,
+    input logic         m_axi_rvalid,
+    input logic         m_axi_rready,
+    input logic [127:0] m_axi_rdata,
+    input logic [  1:0] m_axi_rresp,
+    input logic         m_axi_rlast,
+    input logic [  3:0] m_axi_rid,
+    input logic         m_axi_awvalid,
+    input logic         m_axi_awready,
+    input logic [ 31:0] m_axi_awaddr,
+    input logic [  7:0] m_axi_awlen,
+    input logic [  2:0] m_axi_awsize,
+    input logic [  1:0] m_axi_awburst,
+    input logic [  3:0] m_axi_awid,
+    input logic [  3:0] m_axi_awcache,
+    input logic [  2:0] m_axi_awprot,
+    input logic         m_axi_wvalid,
+    input logic         m_axi_wready,
+    input logic [127:0] m_axi_wdata,
+    input logic [ 15:0] m_axi_wstrb,
+    input logic         m_axi_wlast,
+    input logic         m_axi_bvalid,
+    input logic         m_axi_bready,
+    input logic [  1:0] m_axi_bresp,
+    input logic [  3:0] m_axi_bid,
+    input logic         trigger_o,
+    input logic         irq_o
+);
+
+  localparam int RD_OUTSTANDING = 4;
+  localparam int MAX_BEATS = 16;
+  localparam int BEAT_BYTES = 16;
+  localparam int PAGE_BYTES = 4096;
+  localparam int TRIG_WIDTH_MAX = 255;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [2:0] SIZE_16B = 3'd4;
+  localparam logic [3:0] CACHE_BUFFERABLE_MODIFIABLE = 4'b0011;
+
+  logic ar_hs;
+  logic r_hs;
+  logic aw_hs;
+  logic w_hs;
+  logic b_hs;
+  logic apb_access;
+
+  assign ar_hs = m_axi_arvalid && m_axi_arready;
+  assign r_hs = m_axi_rvalid && m_axi_rready;
+  assign aw_hs = m_axi_awvalid && m_axi_awready;
+  assign w_hs = m_axi_wvalid && m_axi_wready;
+  assign b_hs = m_axi_bvalid && m_axi_bready;
+  assign apb_access = apb_psel && apb_penable;
+
+  // BOOKKEEPING
+  logic [3:0] rd_open;  // read bursts accepted and not yet ended by rlast
+  logic [4:0] w_beat;  // write beats of the current burst so far
+  logic [1:0] aw_open;  // write addresses awaiting their response
+  logic [1:0] w_done;  // complete write bursts awaiting their response
+  logic [8:0] trig_run;  // cycles trigger_o has been high
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_open <= '0;
+      w_beat  <= '0;
+      aw_open <= '0;
+      w_done  <= '0;
+    end else begin
+      rd_open <= rd_open + 4'(ar_hs) - 4'(r_hs && m_axi_rlast);
+      if (w_hs) w_beat <= m_axi_wlast ? 5'd0 : w_beat + 5'd1;
+      aw_open <= aw_open + 2'(aw_hs) - 2'(b_hs);
+      w_done  <= w_done + 2'(w_hs && m_axi_wlast) - 2'(b_hs);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !trigger_o) trig_run <= '0;
+    else if (trig_run != 9'h1FF) trig_run <= trig_run + 9'd1;
+  end
+
+  // PIXEL STREAM
+  // tready is checked during reset too, where the specification also holds it high.
+  a_tready_high :
+  assert property (@(posedge clk) s_axis_tready);
+
+  // APB
+  a_pready_high :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_access |-> apb_pready);
+
+  a_penable_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      apb_penable
+  ) |-> apb_psel && $past(
+      apb_psel && !apb_penable
+  ));
+
+  a_apb_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && !apb_penable |=> apb_psel &&
+      apb_penable && $stable(
+      apb_paddr
+  ) && $stable(
+      apb_pwrite
+  ) && $stable(
+      apb_pwdata
+  ) && $stable(
+      apb_pstrb
+  ) && $stable(
+      apb_pprot
+  ));
+
+  // Two-state simulation turns X into values, so this one only bites in a
+  // four-state simulator.
+  a_prdata_known :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_access && !apb_pwrite |-> !$isunknown(
+      apb_prdata
+  ) && !$isunknown(
+      apb_pslverr
+  ));
+
+  // AXI READ ADDRESS
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready |=>
+      m_axi_arvalid && $stable(
+      m_axi_araddr
+  ) && $stable(
+      m_axi_arlen
+  ) && $stable(
+      m_axi_arsize
+  ) && $stable(
+      m_axi_arburst
+  ) && $stable(
+      m_axi_arid
+  ) && $stable(
+      m_axi_arcache
+  ) && $stable(
+      m_axi_arprot
+  ));
+
+  a_ar_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> 32'(m_axi_arlen) < MAX_BEATS &&
+      m_axi_arsize == SIZE_16B && m_axi_arburst == BURST_INCR && m_axi_arid == '0 &&
+      m_axi_arcache == CACHE_BUFFERABLE_MODIFIABLE && m_axi_arprot == '0 &&
+      m_axi_araddr[3:0] == '0);
+
+  a_ar_no_4k_cross :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
+      32'(m_axi_araddr[11:0]) + (32'(m_axi_arlen) + 1) * BEAT_BYTES <= PAGE_BYTES);
+
+  a_rd_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(rd_open) <= RD_OUTSTANDING);
+
+  a_ar_within_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_hs |-> 32'(rd_open) < RD_OUTSTANDING ||
+      (r_hs && m_axi_rlast));
+
+  // AXI READ DATA (slave side, checks the testbench memory)
+  a_r_needs_request :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> rd_open != 0);
+
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && !m_axi_rready |=>
+      m_axi_rvalid && $stable(
+      m_axi_rdata
+  ) && $stable(
+      m_axi_rresp
+  ) && $stable(
+      m_axi_rlast
+  ) && $stable(
+      m_axi_rid
+  ));
+
+  // AXI WRITE ADDRESS
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready |=>
+      m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  ) && $stable(
+      m_axi_awsize
+  ) && $stable(
+      m_axi_awburst
+  ) && $stable(
+      m_axi_awid
+  ) && $stable(
+      m_axi_awcache
+  ) && $stable(
+      m_axi_awprot
+  ));
+
+  a_aw_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |->
+      m_axi_awlen == 8'(MAX_BEATS - 1) && m_axi_awsize == SIZE_16B &&
+      m_axi_awburst == BURST_INCR && m_axi_awid == '0 &&
+      m_axi_awcache == CACHE_BUFFERABLE_MODIFIABLE && m_axi_awprot == '0 &&
+      m_axi_awaddr[7:0] == '0);
+
+  a_aw_no_4k_cross :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |->
+      32'(m_axi_awaddr[11:0]) + (32'(m_axi_awlen) + 1) * BEAT_BYTES <= PAGE_BYTES);
+
+  a_one_write_address :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_open <= 2'd1);
+
+  a_aw_waits_for_response :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_hs |-> aw_open == '0 || b_hs);
+
+  // AXI WRITE DATA
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready |=>
+      m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wstrb
+  ) && $stable(
+      m_axi_wlast
+  ));
+
+  a_wstrb_full :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wstrb == '1);
+
+  a_wlast_on_beat_16 :
+  assert property (@(posedge clk) disable iff (!rst_n) w_hs |->
+      m_axi_wlast == (w_beat == 5'(MAX_BEATS - 1)));
+
+  a_one_write_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) w_done <= 2'd1);
+
+  a_w_waits_for_response :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> w_done == '0 || b_hs);
+
+  // AXI WRITE RESPONSE
+  a_b_needs_request :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> aw_open != 0 &&
+      w_done != 0);
+
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid && !m_axi_bready |=>
+      m_axi_bvalid && $stable(
+      m_axi_bresp
+  ) && $stable(
+      m_axi_bid
+  ));
+
+  a_bready_while_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_open != 0 && w_done != 0 |->
+      m_axi_bready);
+
+  // OUTPUTS IN RESET
+  a_no_valid_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_axi_arvalid && !m_axi_awvalid &&
+      !m_axi_wvalid && !trigger_o);
+
+  // TRIGGER
+  a_trigger_width :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(trig_run) <= TRIG_WIDTH_MAX);
+
+endmodule
+
+bind hbd_top hbd_top_checker u_hbd_top_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .s_axis_tdata (s_axis_tdata),
+    .s_axis_tuser (s_axis_tuser),
+    .s_axis_tlast (s_axis_tlast),
+    .apb_psel     (apb_psel),
+    .apb_penable  (apb_penable),
+    .apb_pwrite   (apb_pwrite),
+    .apb_paddr    (apb_paddr),
+    .apb_pwdata   (apb_pwdata),
+    .apb_pstrb    (apb_pstrb),
+    .apb_pprot    (apb_pprot),
+    .apb_prdata   (apb_prdata),
+    .apb_pready   (apb_pready),
+    .apb_pslverr  (apb_pslverr),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_araddr (m_axi_araddr),
+    .m_axi_arlen  (m_axi_arlen),
+    .m_axi_arsize (m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_arid   (m_axi_arid),
+    .m_axi_arcache(m_axi_arcache),
+    .m_axi_arprot (m_axi_arprot),
+    .m_axi_rvalid (m_axi_rvalid),
+    .m_axi_rready (m_axi_rready),
+    .m_axi_rdata  (m_axi_rdata),
+    .m_axi_rresp  (m_axi_rresp),
+    .m_axi_rlast  (m_axi_rlast),
+    .m_axi_rid    (m_axi_rid),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_awaddr (m_axi_awaddr),
+    .m_axi_awlen  (m_axi_awlen),
+    .m_axi_awsize (m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
+    .m_axi_awid   (m_axi_awid),
+    .m_axi_awcache(m_axi_awcache),
+    .m_axi_awprot (m_axi_awprot),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_wready (m_axi_wready),
+    .m_axi_wdata  (m_axi_wdata),
+    .m_axi_wstrb  (m_axi_wstrb),
+    .m_axi_wlast  (m_axi_wlast),
+    .m_axi_bvalid (m_axi_bvalid),
+    .m_axi_bready (m_axi_bready),
+    .m_axi_bresp  (m_axi_bresp),
+    .m_axi_bid    (m_axi_bid),
+    .trigger_o    (trigger_o),
+    .irq_o        (irq_o)
+);

@@ -1,0 +1,71 @@
+// AXI4 write slave on the testbench memory with random ready, latency and error responses.
+module hbd_tb_axi_wr_mem (
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         awvalid,
+    output logic         awready,
+    input  logic [ 31:0] awaddr,
+    input  logic         wvalid,
+    output logic         wready,
+    input  logic [127:0] wdata,
+    input  logic [ 15:0] wstrb,
+    input  logic         wlast,
+    output logic         bvalid,
+    input  logic         bready,
+    output logic [  1:0] bresp,
+    output logic [  3:0] bid
+);
+
+  import hbd_tb_pkg::*;
+
+  int     addr_queue[$];  // accepted write addresses awaiting a response
+  int     data_done;  // complete write bursts awaiting a response
+  bit     response_due;
+  longint response_at;
+  longint now;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      addr_queue.delete();
+      data_done = 0;
+      response_due = 1'b0;
+      response_at = 0;
+      now = 0;
+      tb_wr_reset();
+      awready <= 1'b0;
+      wready <= 1'b0;
+      bvalid <= 1'b0;
+      bresp <= 2'b00;
+      bid <= 4'd0;
+    end else begin
+      now = now + 1;
+
+      // ADDRESS AND DATA
+      // Data is taken before its address too, as the master may send it first.
+      if (awvalid && awready) addr_queue.push_back(int'(awaddr));
+      if (wvalid && wready) begin
+        tb_mem_wbeat(wdata, int'(wstrb), wlast);
+        if (wlast) data_done = data_done + 1;
+      end
+
+      // RESPONSE
+      if (bvalid && bready) bvalid <= 1'b0;
+      if (!response_due && addr_queue.size() > 0 && data_done > 0) begin
+        response_due = 1'b1;
+        response_at  = now + longint'(tb_wr_latency());
+      end
+      if (response_due && now >= response_at && (!bvalid || bready)) begin
+        int resp;
+        resp = tb_mem_wburst(addr_queue.pop_front());
+        bvalid <= 1'b1;
+        bresp <= resp[1:0];
+        data_done = data_done - 1;
+        response_due = 1'b0;
+      end
+
+      awready <= tb_ready(CH_AW);
+      wready  <= tb_ready(CH_W);
+    end
+  end
+
+endmodule

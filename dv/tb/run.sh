@@ -1,0 +1,92 @@
+#!/bin/bash
+# Usage: dv/tb/run.sh BUILD [TEST ...]   (BUILD is default or small)
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root"
+
+build=${1:-small}
+shift || true
+ci_tests="main reset corners glitch review_empty review_inject review_store review_geometry \
+recorder_t64 recorder_overflow recorder_error store_errors store_blanking rate"
+tests=${*:-$ci_tests}
+
+flist=rtl/build_$build.f
+out=build/tb/$build
+obj=$out/obj
+mkdir -p "$out"
+if [ ! -f "$flist" ]; then
+  echo "no file list $flist"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# CASES
+cases=$(ls dv/tests/cases/top_"$build"_*.json 2>/dev/null)
+if [ -z "$cases" ]; then
+  echo "no top-level cases for build $build"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+python3 dv/tb/tb_cases.py "$out/cases" $cases > "$out/cases.log" 2>&1 || {
+  cat "$out/cases.log"
+  echo "0 passed, 1 failed"
+  exit 1
+}
+
+# BUILD
+# -y rtl finds a unit whose file the list does not name yet.
+binds=$(ls dv/bind/*.sv)
+verilator --binary --timing --assert -j 0 -Wno-fatal --timescale 1ps/1ps \
+  --x-initial unique --x-assign unique \
+  --top-module tb_top --Mdir "$obj" -o Vtb_top \
+  -f "$flist" -y rtl \
+  dv/tb/hbd_tb_pkg.sv dv/tb/hbd_tb_axi_rd_mem.sv dv/tb/hbd_tb_axi_wr_mem.sv dv/tb/tb_top.sv \
+  $binds \
+  dv/tb/tb_env.cpp dv/tb/tb_tests.cpp dv/model/hbd_ref_*.c \
+  -CFLAGS "-O2 -std=c++20 -I$root/dv/model -I$root/sw -I$root/dv/tb" \
+  -LDFLAGS -lquadmath \
+  > "$out/build.log" 2>&1 || {
+  grep -E '%Error' "$out/build.log" | head -40
+  echo "testbench build failed, see $out/build.log"
+  echo "0 passed, 1 failed"
+  exit 1
+}
+
+# RUN
+passed=0
+failed=0
+for t in $tests; do
+  dir=$out/$t
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  seed=$(( $(printf '%s' "$build/$t" | cksum | cut -d' ' -f1) % 100000 + 1 ))
+  start=$(date +%s)
+  timeout 3600 "$obj/Vtb_top" +test="$t" +cases="$out/cases" +out="$dir" +seed=$seed \
+    +verilator+seed+$seed +verilator+rand+reset+2 +verilator+error+limit+1000 \
+    > "$dir/sim.log" 2>&1
+  rc=$?
+  line=$(grep -E "^$t: [0-9]+ passed, [0-9]+ failed$" "$dir/sim.log" | tail -n 1)
+  asserts=$(grep -c '%Error' "$dir/sim.log")
+  verdict=PASS
+  if [ -z "$line" ] || [ $rc -ne 0 ] || [ "$asserts" -ne 0 ] || ! echo "$line" | grep -q ' 0 failed$'; then
+    verdict=FAIL
+  fi
+
+  # onnxruntime on the records and the double features the run wrote out
+  onnx=""
+  if [ -f "$dir/onnx_jobs.txt" ]; then
+    python3 dv/tb/tb_onnx.py "$dir" > "$dir/onnx.log" 2>&1
+    orc=$?
+    onnx=$(grep -E '^onnx: [0-9]+ passed, [0-9]+ failed$' "$dir/onnx.log" | tail -n 1)
+    grep -E '^FIGURE' "$dir/onnx.log" | sed "s/^/$t: /"
+    if [ $orc -ne 0 ] || [ -z "$onnx" ]; then verdict=FAIL; fi
+  fi
+
+  grep -E 'FIGURE|FAIL' "$dir/sim.log" | head -40 | sed "s/^/$t: /"
+  [ "$asserts" -ne 0 ] && grep '%Error' "$dir/sim.log" | head -10 | sed "s/^/$t: /"
+  echo "$t: ${line#*: }${onnx:+, $onnx}, $asserts assertion errors, exit $rc, $(( $(date +%s) - start )) s: $verdict"
+  if [ $verdict = PASS ]; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
+done
+
+echo "$passed passed, $failed failed"
+[ $failed -eq 0 ]
