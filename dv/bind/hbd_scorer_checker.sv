@@ -96,7 +96,8 @@ module hbd_scorer_checker #(
 
   // BUILD
   initial begin
-    a_slots_min : assert (SLOTS >= 4)
+    a_slots_min :
+    assert (SLOTS >= 4)
     else $error("the vector copy-down needs at least four slots per tile");
   end
 
@@ -112,8 +113,13 @@ module hbd_scorer_checker #(
 
   a_inj_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      inj_valid && !inj_ready |=> inj_valid && $stable(inj_kind) && $stable(inj_tile) &&
-      $stable(inj_data));
+      inj_valid && !inj_ready |=> inj_valid && $stable(
+      inj_kind
+  ) && $stable(
+      inj_tile
+  ) && $stable(
+      inj_data
+  ));
 
   // QUEUE BOUND
   // The feature stream never meets a full queue, and by construction of the
@@ -161,7 +167,11 @@ module hbd_scorer_checker #(
   a_slot_next :
   assert property (@(posedge clk) disable iff (!rst_n)
       sc_issue_slot && sc_slot_q != SLOTS - 1 |=>
-      sc_issue_slot && sc_slot_q == $past(sc_slot_q) + 1 && sc_head_tile == $past(sc_head_tile));
+      sc_issue_slot && sc_slot_q == $past(
+      sc_slot_q
+  ) + 1 && sc_head_tile == $past(
+      sc_head_tile
+  ));
 
   a_pop_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -184,8 +194,7 @@ module hbd_scorer_checker #(
           mnt_req_level == level |-> mnt_req_ready == !sc_read_next[level]);
 
       a_read_next :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          sc_read_next[level] |=> sc_read[level]);
+      assert property (@(posedge clk) disable iff (!rst_n) sc_read_next[level] |=> sc_read[level]);
 
       if (level > 0) begin : g_march
         a_read_march :
@@ -206,22 +215,32 @@ module hbd_scorer_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) mnt_req_valid |-> mnt_req_group < GROUPS);
 
   a_mnt_read_mask :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mnt_req_valid && !mnt_req_write |-> $onehot(mnt_req_mask));
+  assert property (@(posedge clk) disable iff (!rst_n) mnt_req_valid && !mnt_req_write |-> $onehot(
+      mnt_req_mask
+  ));
 
   a_mnt_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mnt_req_valid && !mnt_req_ready |=> mnt_req_valid && $stable(mnt_req_write) &&
-      $stable(mnt_req_level) && $stable(mnt_req_group) && $stable(mnt_req_mask) &&
-      $stable(mnt_req_addr) && $stable(mnt_req_wdata));
+      mnt_req_valid && !mnt_req_ready |=> mnt_req_valid && $stable(
+      mnt_req_write
+  ) && $stable(
+      mnt_req_level
+  ) && $stable(
+      mnt_req_group
+  ) && $stable(
+      mnt_req_mask
+  ) && $stable(
+      mnt_req_addr
+  ) && $stable(
+      mnt_req_wdata
+  ));
 
   a_rsp_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       mnt_req_valid && mnt_req_ready && !mnt_req_write |-> ##MNT_RSP_DLY mnt_rsp_valid);
 
   a_rsp_only_reads :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mnt_rsp_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) mnt_rsp_valid |-> $past(
       mnt_req_valid && mnt_req_ready && !mnt_req_write, MNT_RSP_DLY
   ));
 

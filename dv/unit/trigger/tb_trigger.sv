@@ -1,0 +1,194 @@
+// Unit testbench of hbd_trigger: pin timing, width and decision handling.
+module tb_trigger #(
+    parameter int PIXEL_W  = 16,
+    parameter int TILE_MAX = 512,
+    parameter int LANES    = 16,
+    parameter int TREES    = 256,
+    parameter int DEPTH    = 6,
+    parameter int FRAMES   = 400,
+    parameter int SEED     = 1
+);
+
+  `include "hbd_params.vh"
+
+  // Sample edges from ing_last_beat to the first edge that sees the pin high
+  localparam int RISE = LATENCY - ING_ACCEPT_DLY + 1;
+  localparam int RESET_FRAME = FRAMES / 2;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  longint cycle = 0;
+
+  always #5 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT
+  logic       ing_last_beat = 1'b0;
+  logic       dec_valid = 1'b0;
+  logic       dec_trigger = 1'b0;
+  logic       dec_injected = 1'b0;
+  logic [7:0] dec_trig_width = 8'd0;
+  logic       trigger_o;
+  logic       ev_trigger;
+
+  hbd_trigger #(
+      .PIXEL_W (PIXEL_W),
+      .TILE_MAX(TILE_MAX),
+      .LANES   (LANES),
+      .TREES   (TREES),
+      .DEPTH   (DEPTH)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ing_last_beat (ing_last_beat),
+      .dec_valid     (dec_valid),
+      .dec_trigger   (dec_trigger),
+      .dec_injected  (dec_injected),
+      .dec_trig_width(dec_trig_width),
+      .trigger_o     (trigger_o),
+      .ev_trigger    (ev_trigger)
+  );
+
+  // CHECKS
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) $display("FAIL: cycle %0d: %s", cycle + 1, what);
+    end
+  endfunction
+
+  logic [63:0] rng_state = 64'hBB67_AE85_84CA_A73B ^ 64'(SEED);
+
+  function automatic int urand(input int range);
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return int'(rng_state % 64'(range));
+  endfunction
+
+  // SCHEDULE
+  // Every event is keyed by the sample edge at which the DUT sees it.
+  typedef struct {
+    bit       injected;
+    bit       trigger;
+    bit [7:0] width;
+  } decision_t;
+
+  bit last_beat_at[longint];
+  decision_t decision_at[longint];
+  bit high_at[longint];
+  bit rise_at[longint];
+  longint reset_at;
+  longint end_at;
+  int pulses = 0;
+  int late_decisions = 0;
+
+  task automatic plan();
+    longint beat = 20;
+    longint when;
+    int offset;
+    decision_t decision;
+    for (int frame = 0; frame < FRAMES; frame++) begin
+      last_beat_at[beat] = 1'b1;
+
+      // The decision comes at any edge up to the one that sets the pin.
+      case (urand(6))
+        0: offset = 1;
+        1: offset = RISE - 1;
+        default: offset = 1 + urand(RISE - 1);
+      endcase
+      if (offset == RISE - 1) late_decisions++;
+      decision.injected = 1'b0;
+      decision.trigger = (urand(5) < 3);
+      case (urand(8))
+        0: decision.width = 8'd1;
+        1: decision.width = 8'd255;
+        default: decision.width = 8'(1 + urand(255));
+      endcase
+      if (frame == RESET_FRAME) begin
+        reset_at = beat + RISE / 2;
+        if (beat + offset < reset_at) decision_at[beat+offset] = decision;
+      end else begin
+        decision_at[beat+offset] = decision;
+        if (decision.trigger) begin
+          pulses++;
+          rise_at[beat+RISE] = 1'b1;
+          for (int i = 0; i < int'(decision.width); i++) high_at[beat+RISE+i] = 1'b1;
+        end
+      end
+
+      // Injected decisions land anywhere else and must change nothing.
+      repeat (urand(3)) begin
+        when = beat + 1 + urand(RISE + 300);
+        if (!decision_at.exists(when)) begin
+          decision.injected = 1'b1;
+          decision.trigger = urand(2);
+          decision.width = 8'(urand(256));
+          decision_at[when] = decision;
+        end
+      end
+
+      beat += (urand(4) == 0) ? LATENCY + 1 : LATENCY + 1 + urand(300);
+    end
+    end_at = beat + RISE + 300;
+  endtask
+
+  // DRIVER
+  initial begin
+    longint next;
+    plan();
+    #1 rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    while (cycle < end_at) begin
+      @(negedge clk);
+      next = cycle + 1;
+      ing_last_beat = last_beat_at.exists(next);
+      dec_valid = decision_at.exists(next);
+      if (dec_valid) begin
+        dec_injected   = decision_at[next].injected;
+        dec_trigger    = decision_at[next].trigger;
+        dec_trig_width = decision_at[next].width;
+      end else begin
+        dec_injected   = urand(2);
+        dec_trigger    = urand(2);
+        dec_trig_width = 8'(urand(256));
+      end
+      if (next == reset_at) begin
+        rst_n = 1'b0;
+      end else if (next == reset_at + 3) begin
+        rst_n = 1'b1;
+      end
+    end
+    check(pulses > 0 && late_decisions > 0, "schedule has pulses and deadline decisions");
+    $display("latency %0d: %0d pulses, %0d decisions at the deadline", LATENCY, pulses,
+             late_decisions);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "trigger unit test failed");
+    $finish;
+  end
+
+  // MONITOR
+  always @(posedge clk) begin
+    longint now;
+    now = cycle + 1;
+    if (now > 20) begin
+      check(trigger_o == high_at.exists(now), $sformatf("trigger_o %0d", trigger_o));
+      check(ev_trigger == rise_at.exists(now), $sformatf("ev_trigger %0d", ev_trigger));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cycle > 64'd10_000_000) begin
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog: test did not finish");
+    end
+  end
+
+endmodule
