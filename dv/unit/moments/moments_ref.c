@@ -535,6 +535,9 @@ void ref_edge(long long edge, svBit xfer, unsigned long long tdata, svBit tuser,
   pend_edge = (long)edge;
 }
 
+// A check made by the testbench itself.
+void ref_note(svBit ok, const char *what) { check(ok, -1, what); }
+
 // Final checks. Returns the number of failures.
 int ref_finish(long long edge, int *n_passed, int *n_failed) {
   static const char *cnt_name[6] = {"accept", "short", "long", "missing", "stray", "inj_drop"};

@@ -54,6 +54,10 @@ module tb_moments;
     input bit rel_bank,
     input bit rel_bank_valid
   );
+  import "DPI-C" function void ref_note(
+    input bit ok,
+    input string what
+  );
   import "DPI-C" function int ref_finish(
     input longint edge_num,
     output int n_passed,
@@ -198,6 +202,8 @@ module tb_moments;
     bit inj_set;  // change inj_active to inj_level with this beat
     bit inj_level;
     bit inj_cmd;  // pulse reg_inj_cmd in the cycle after this beat's edge
+    bit [2:0] pulse;  // {inj_exit, hist_reset_done, reg_hist_clr} after this beat's edge
+    int pulse_delay;  // 0 for the cycle after the edge
   } beat_t;
 
   typedef enum {
@@ -228,6 +234,8 @@ module tb_moments;
     bit inj_set;  // set inj_active to inj_level with the last beat
     bit inj_level;
     bit inj_cmd;  // reg_inj_cmd in the first beat's S0 cycle
+    bit [2:0] pulse;  // sideband pulses with the first beat, as in beat_t
+    int pulse_delay;
   } spec_t;
 
   // Scenario plan and beat queue. A class keeps the many calls of these
@@ -270,6 +278,8 @@ module tb_moments;
       sp.inj_set = 0;
       sp.inj_level = 0;
       sp.inj_cmd = 0;
+      sp.pulse = 0;
+      sp.pulse_delay = 0;
       specs.push_back(sp);
     endfunction
 
@@ -309,6 +319,8 @@ module tb_moments;
       b.inj_set = 0;
       b.inj_level = 0;
       b.inj_cmd = 0;
+      b.pulse = 0;
+      b.pulse_delay = 0;
       beats.push_back(b);
     endfunction
 
@@ -350,6 +362,8 @@ module tb_moments;
       end
       if (beats.size() > first) begin
         beats[first].inj_cmd = sp.inj_cmd;
+        beats[first].pulse = sp.pulse;
+        beats[first].pulse_delay = sp.pulse_delay;
         beats[$].inj_set = sp.inj_set;
         beats[$].inj_level = sp.inj_level;
       end
@@ -397,6 +411,10 @@ module tb_moments;
 
   stimulus stim = new();
   int pulse_percent;  // sideband pulse rate, per 1000 cycles
+  int apply_percent = 25;  // contexts that come with reg_apply_geom
+  bit sof_log_on;
+  bit [1:0] sof_log[$];  // {history reset, clear persistence} of each SOF token
+  bit [2:0] pulse_later[4];  // beat pulses waiting for their cycle
 
   // DRIVER
   int gap_left;
@@ -437,9 +455,12 @@ module tb_moments;
                mom_release_bank, mom_release_bank_valid);
     end
 
+    if (sof_log_on && mom_valid && mom_kind == TOK_SOF)
+      sof_log.push_back({mom_data[CTX_HIST_RESET], mom_data[CTX_CLR_PERSIST]});
+
     // context answer
     reg_ctx_valid  <= ctx_due;
-    reg_apply_geom <= ctx_due && ($urandom_range(3, 0) == 0);
+    reg_apply_geom <= ctx_due && ($urandom_range(99, 0) < apply_percent);
     if (ctx_due) begin
       reg_ctx        <= random_ctx();
       cfg_frame_w    <= DIM_W'(ctx_cfg.w);
@@ -464,10 +485,20 @@ module tb_moments;
     end
 
     // sideband pulses
-    reg_hist_clr    <= ($urandom_range(999, 0) < pulse_percent);
-    hist_reset_done <= ($urandom_range(999, 0) < pulse_percent);
-    inj_exit        <= ($urandom_range(999, 0) < pulse_percent);
-    reg_inj_cmd     <= 0;
+    begin
+      bit [2:0] pulse_now;
+      pulse_now = pulse_later[0];
+      for (int i = 0; i < 3; i++) pulse_later[i] = pulse_later[i+1];
+      pulse_later[3] = 0;
+      if (xfer && beat_armed) begin
+        if (cur_beat.pulse_delay == 0) pulse_now |= cur_beat.pulse;
+        else pulse_later[cur_beat.pulse_delay-1] |= cur_beat.pulse;
+      end
+      reg_hist_clr    <= pulse_now[0] || ($urandom_range(999, 0) < pulse_percent);
+      hist_reset_done <= pulse_now[1] || ($urandom_range(999, 0) < pulse_percent);
+      inj_exit        <= pulse_now[2] || ($urandom_range(999, 0) < pulse_percent);
+    end
+    reg_inj_cmd <= 0;
 
     // beat driver
     if (xfer && beat_armed && cur_beat.inj_cmd) reg_inj_cmd <= 1;
@@ -599,6 +630,113 @@ module tb_moments;
     stim.tuser_run(c, 3, 32'h0);
     stim.frame(c, PAT_RANDOM);
     run_queue();
+
+    // a single band that ends on the frame's last line sends its SOF after
+    // the next frame has started
+    $display("single band on the last line, back to back");
+    pulse_percent = 150;
+    c = stim.make_cfg(256, 128, 6, 0, 64, 4, 1, 10, full, 500);
+    for (int i = 0; i < 3; i++) begin
+      stim.frame(c, PAT_SPOTS);
+      stim.tuser_run(c, 1 + i, 32'h1 << i);
+    end
+    stim.frame(c, PAT_SPOTS);
+    run_queue();
+    pulse_percent = 5;
+
+    flag_timing();
+    random_mix(60, 192);
+  endtask
+
+  // History reset and clear persistence, with each pulse placed one cycle
+  // either side of a frame's request cycle. Pulses: 1 reg_hist_clr,
+  // 2 hist_reset_done, 4 inj_exit.
+  task automatic flag_timing();
+    cfg_t c = stim.make_cfg(64, 64, 6, 0, 0, 1, 1, 0, 65535, 100);
+    int plan[][2] = '{
+        '{2, 0},  // clears the pending bit
+        '{1, 0},  // clear in the request cycle, flagged
+        '{2, 0},  // started while pending, flagged, then cleared
+        '{1, 1},  // clear one cycle late, not flagged
+        '{2, 0},  // flagged, then cleared
+        '{0, 0},  // not flagged
+        '{4, 0},  // exit in the request cycle, clear persistence
+        '{4, 1},  // exit one cycle late, not this frame
+        '{0, 0},  // takes it
+        '{0, 0},  // nothing left
+        '{3, 0},  // clear and done together, flagged and still pending
+        '{0, 0}  // flagged
+    };
+    // flags expected from the interface rules, frame 0 depends on the past
+    bit [1:0] expect_flags[12] = '{
+        2'b00,
+        2'b10,
+        2'b10,
+        2'b00,
+        2'b10,
+        2'b00,
+        2'b01,
+        2'b00,
+        2'b01,
+        2'b00,
+        2'b10,
+        2'b10
+    };
+    $display("flag timing");
+    pulse_percent = 0;
+    apply_percent = 0;
+    stim.gap_percent = 0;
+    repeat (8) @(posedge clk);
+    foreach (plan[i]) begin
+      stim.frame(c, PAT_SPOTS);
+      stim.specs[$].pulse = 3'(plan[i][0]);
+      stim.specs[$].pulse_delay = plan[i][1];
+    end
+    sof_log.delete();
+    sof_log_on = 1;
+    run_queue();
+    sof_log_on = 0;
+    ref_note(sof_log.size() == 12, "flag timing: one SOF per frame");
+    for (int i = 1; i < 12 && i < sof_log.size(); i++)
+      ref_note(sof_log[i] == expect_flags[i], $sformatf(
+               "flag timing: frame %0d flags %b, expected %b", i, sof_log[i], expect_flags[i]));
+    pulse_percent = 5;
+    apply_percent = 25;
+  endtask
+
+  // Random frames, cuts, tuser runs and injection drops in one stream.
+  task automatic random_mix(int count, int max_side);
+    cfg_t c;
+    bit   inj = 0;
+    $display("random mix");
+    pulse_percent = 20;
+    for (int i = 0; i < count; i++) begin
+      int kind = $urandom_range(9, 0);
+      c = stim.random_cfg(max_side);
+      stim.gap_percent = $urandom_range(3, 0) * 10;
+      if (kind < 5) begin
+        stim.frame(c, pattern_t'($urandom_range(1, 0)));
+      end else if (kind < 8) begin
+        cut_t cut = cut_t'($urandom_range(3, 1));
+        int   cut_line = $urandom_range(c.h - 1, 0);
+        int   cut_beat = (cut == CUT_LONG) ? c.w / 4 - 1 : $urandom_range(c.w / 4 - 2, 0);
+        stim.frame(c, PAT_SPOTS, cut, cut_line, cut_beat, $urandom_range(3, 0));
+      end else if (kind == 8) begin
+        stim.tuser_run(c, $urandom_range(8, 1), $urandom());
+      end else begin
+        stim.frame(c, PAT_RANDOM);
+        inj = !inj;
+        stim.specs[$].inj_set = 1;
+        stim.specs[$].inj_level = inj;
+        stim.specs[$].inj_cmd = 1'($urandom());
+      end
+    end
+    stim.frame(c, PAT_RANDOM);
+    stim.specs[$].inj_set   = 1;
+    stim.specs[$].inj_level = 0;
+    stim.frame(c, PAT_SPOTS);
+    run_queue();
+    pulse_percent = 5;
   endtask
 
   task automatic suite_large();
@@ -627,6 +765,8 @@ module tb_moments;
     stim.tuser_run(c, 48, 32'h4000_0001);
     stim.frame(c, PAT_RANDOM);
     run_queue();
+
+    random_mix(40, 192);
   endtask
 
   // MAIN
