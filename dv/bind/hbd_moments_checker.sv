@@ -132,7 +132,7 @@ bind hbd_moments hbd_moments_checker #(
     .mom_tile         (mom_tile),
     .mom_data         (mom_data),
     .mom_release_valid(mom_release_valid),
-    .fold_read        (fold_valid[2]),
+    .fold_read        (fold_f3),
     .sof_now          (sof_now),
     .tile_now         (tile_now),
     .eof_now          (eof_now),

@@ -18,7 +18,7 @@ run_build() {
     -Irtl/include --top-module tb_moments "$@" \
     --Mdir "$build/obj" -o tb_moments \
     -CFLAGS -O2 \
-    rtl/hbd_ingress.v rtl/hbd_moments.v rtl/hbd_moments_seg.v \
+    rtl/hbd_ingress.v rtl/hbd_moments.v rtl/hbd_moments_beat.v rtl/hbd_moments_seg.v \
     rtl/hbd_moments_mul.v rtl/hbd_moments_acc.v \
     dv/bind/hbd_ingress_checker.sv dv/bind/hbd_moments_checker.sv \
     dv/unit/moments/tb_moments.sv dv/unit/moments/moments_ref.c \
