@@ -272,8 +272,10 @@ module hbd_top_checker (
       m_axi_bready);
 
   // OUTPUTS IN RESET
+  // Sampled at the falling edge because the first rising edge can still see
+  // the random power-up state of two-state simulation.
   a_no_valid_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !m_axi_arvalid && !m_axi_awvalid &&
+  assert property (@(negedge clk) !rst_n |-> !m_axi_arvalid && !m_axi_awvalid &&
       !m_axi_wvalid && !trigger_o);
 
   // TRIGGER

@@ -27,11 +27,24 @@ if [ -z "$cases" ]; then
   echo "0 passed, 1 failed"
   exit 1
 fi
-python3 dv/tb/tb_cases.py "$out/cases" $cases > "$out/cases.log" 2>&1 || {
-  cat "$out/cases.log"
-  echo "0 passed, 1 failed"
-  exit 1
-}
+# A case is rebuilt when its description or a generator is newer than its manifest.
+stale=""
+for j in $cases; do
+  manifest=$out/cases/$(basename "$j" .json)/case.txt
+  for dep in "$j" dv/tb/tb_cases.py dv/py/*.py; do
+    if [ ! "$manifest" -nt "$dep" ]; then
+      stale="$stale $j"
+      break
+    fi
+  done
+done
+if [ -n "$stale" ]; then
+  python3 dv/tb/tb_cases.py "$out/cases" $stale > "$out/cases.log" 2>&1 || {
+    cat "$out/cases.log"
+    echo "0 passed, 1 failed"
+    exit 1
+  }
+fi
 
 # BUILD
 # -y rtl finds a unit whose file the list does not name yet.
@@ -53,10 +66,10 @@ verilator --binary --timing --assert -j 0 -Wno-fatal --timescale 1ps/1ps \
 }
 
 # RUN
-passed=0
-failed=0
-for t in $tests; do
-  dir=$out/$t
+# Each test is a separate simulation from its own random initial state. They
+# run side by side and report in order.
+run_one() {
+  local t=$1 dir=$out/$1 seed start rc
   rm -rf "$dir"
   mkdir -p "$dir"
   seed=$(( $(printf '%s' "$build/$t" | cksum | cut -d' ' -f1) % 100000 + 1 ))
@@ -65,26 +78,45 @@ for t in $tests; do
     +verilator+seed+$seed +verilator+rand+reset+2 +verilator+error+limit+1000 \
     > "$dir/sim.log" 2>&1
   rc=$?
+  if [ -f "$dir/onnx_jobs.txt" ]; then
+    python3 dv/tb/tb_onnx.py "$dir" > "$dir/onnx.log" 2>&1
+    echo "onnx exit $?" >> "$dir/onnx.log"
+  fi
+  echo "$rc $(( $(date +%s) - start ))" > "$dir/status"
+}
+
+jobs_max=${TB_JOBS:-$(nproc)}
+for t in $tests; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do sleep 1; done
+  run_one "$t" &
+done
+wait
+
+passed=0
+failed=0
+for t in $tests; do
+  dir=$out/$t
+  rc=1
+  secs=0
+  [ -f "$dir/status" ] && read -r rc secs < "$dir/status"
   line=$(grep -E "^$t: [0-9]+ passed, [0-9]+ failed$" "$dir/sim.log" | tail -n 1)
   asserts=$(grep -c '%Error' "$dir/sim.log")
   verdict=PASS
-  if [ -z "$line" ] || [ $rc -ne 0 ] || [ "$asserts" -ne 0 ] || ! echo "$line" | grep -q ' 0 failed$'; then
+  if [ -z "$line" ] || [ "$rc" -ne 0 ] || [ "$asserts" -ne 0 ] || ! echo "$line" | grep -q ' 0 failed$'; then
     verdict=FAIL
   fi
 
   # onnxruntime on the records and the double features the run wrote out
   onnx=""
   if [ -f "$dir/onnx_jobs.txt" ]; then
-    python3 dv/tb/tb_onnx.py "$dir" > "$dir/onnx.log" 2>&1
-    orc=$?
     onnx=$(grep -E '^onnx: [0-9]+ passed, [0-9]+ failed$' "$dir/onnx.log" | tail -n 1)
-    grep -E '^FIGURE' "$dir/onnx.log" | sed "s/^/$t: /"
-    if [ $orc -ne 0 ] || [ -z "$onnx" ]; then verdict=FAIL; fi
+    grep -E '^(FIGURE|FAIL)' "$dir/onnx.log" | sed "s/^/$t: /"
+    if ! grep -qx 'onnx exit 0' "$dir/onnx.log" || [ -z "$onnx" ]; then verdict=FAIL; fi
   fi
 
   grep -E 'FIGURE|FAIL' "$dir/sim.log" | head -40 | sed "s/^/$t: /"
   [ "$asserts" -ne 0 ] && grep '%Error' "$dir/sim.log" | head -10 | sed "s/^/$t: /"
-  echo "$t: ${line#*: }${onnx:+, $onnx}, $asserts assertion errors, exit $rc, $(( $(date +%s) - start )) s: $verdict"
+  echo "$t: ${line#*: }${onnx:+, $onnx}, $asserts assertion errors, exit $rc, $secs s: $verdict"
   if [ $verdict = PASS ]; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
 done
 

@@ -16,6 +16,7 @@
 
 #include "Vtb_top__Dpi.h"
 #include "svdpi.h"
+#include "verilated.h"
 
 namespace tb {
 
@@ -35,6 +36,7 @@ int passes = 0;
 int fails = 0;
 int fail_prints = 0;
 bool finished = false;
+bool verbose = false;
 const int kFailPrintMax = 60;
 const int kResetCycles = 8;
 const int kResetIgnore = 4;  // the block ignores its inputs for three edges after release
@@ -186,6 +188,7 @@ uint32_t ring_base = 0;
 uint32_t ring_size = 0;
 uint32_t ring_rd_sw = 0;
 bool ring_on = false;
+int ring_generation = 0;
 uint64_t ring_read = 0;
 std::map<uint32_t, std::vector<uint8_t>> ring_shadow;
 
@@ -201,6 +204,7 @@ uint64_t trig_expected = 0;
 uint64_t trig_seen = 0;
 bool trig_prev = false;
 bool trig_stray = false;
+bool irq_sampled = false;
 
 // MEASUREMENT
 struct Measured {
@@ -236,6 +240,12 @@ uint32_t word_of(const uint8_t *b) {
 }  // namespace
 
 hbd_ref_t *model() { return ref; }
+
+std::string plusarg(const std::string &name) {
+  std::string m = Verilated::commandArgsPlusMatch(name.c_str());
+  if (m.size() <= name.size() + 1) return m.empty() ? "" : "1";
+  return m.substr(name.size() + 1 + (m[name.size() + 1] == '=' ? 1 : 0));
+}
 
 // CHECKS AND REPORTS
 void check(bool ok, const char *fmt, ...) {
@@ -525,6 +535,7 @@ void axis_sample(uint64_t n, bool tready) {
   if (axis_beat.user) {
     uint32_t v = 0, m = 0;
     hbd_ref_reg_expect(ref, HBD_REG_FRAME_NUM, &v, &m);
+    if (it.frame_num == 0 && verbose) info("frame %u starts", v);
     it.frame_num = v;
     auto p = measure_by_tag.find(it.tag);
     if (p != measure_by_tag.end()) {
@@ -534,6 +545,8 @@ void axis_sample(uint64_t n, bool tready) {
   }
   it.last_edge = n;
   item_advance(it);
+  if (verbose && it.kind == ITEM_FRAME && it.line == item_lines(it) && it.beat == 0)
+    info("frame %u last beat", it.frame_num);
   axis_valid = false;
   axis_owner.reset();
 }
@@ -640,33 +653,35 @@ uint64_t writes_seen() { return write_bursts; }
 // RECORDS AND RING
 namespace {
 
-void record_response(uint64_t n, int bresp) {
-  if (b_queue.empty()) {
-    check(false, "write response with no complete burst in the memory model");
-    return;
-  }
-  Response r = std::move(b_queue.front());
-  b_queue.pop_front();
-  check(bresp == r.resp, "BRESP %d, memory model sent %d", bresp, r.resp);
+// The model makes a band's tile records when the band's last tlast passes,
+// while the block may write a tile whose segment ends early in that line
+// before it. Such a record waits here until the model has made it.
+struct Written {
+  Response r;
+  uint64_t edge;
+};
+std::deque<Written> deferred;
+const uint64_t kDeferMax = 20000;
 
+void record_check(const Written &d, uint64_t n) {
+  const Response &r = d.r;
   Record rec;
   for (int i = 0; i < 64; i++) rec.w[i] = word_of(&r.bytes[4 * i]);
   rec.slot = ring_size ? (r.addr - ring_base) / 256u : 0;
   rec.okay = r.resp == 0;
-  rec.edge = n;
+  rec.edge = d.edge;
   check(r.addr >= ring_base && (!ring_size || rec.slot < ring_size),
         "record written at 0x%08x outside the ring at 0x%08x of %u slots", r.addr, ring_base,
         ring_size);
 
   uint8_t exp[256], mask[256];
   char msg[200];
-  hbd_ref_advance(ref, n);
   int rc = hbd_ref_rec_write(ref, rec.okay, rec.slot, r.bytes.data(), exp, mask, msg, sizeof(msg));
   records_total++;
   if (rc != 1) {
-    check(false, "record %llu (type %u, frame %u, tile %u, slot %u): %s",
-          (unsigned long long)records_total, rec.w[0] & 0xFF, rec.w[1], (rec.w[0] >> 16) & 0x3F,
-          rec.slot, msg);
+    check(false, "record %llu written at edge %llu (type %u, frame %u, tile %u, slot %u): %s",
+          (unsigned long long)records_total, (unsigned long long)d.edge, rec.w[0] & 0xFF,
+          rec.w[1], (rec.w[0] >> 16) & 0x3F, rec.slot, msg);
     int shown = 0;
     for (int i = 0; i < 64 && rc == 0 && shown < 8; i++) {
       uint32_t e = word_of(&exp[4 * i]), m = word_of(&mask[4 * i]);
@@ -678,8 +693,43 @@ void record_response(uint64_t n, int bresp) {
   } else {
     check(true, "record");
   }
-  if (rec.okay && ring_size) ring_shadow[rec.slot] = r.bytes;
+  if (verbose)
+    info("record type %u frame %u tile %u flags 0x%02x slot %u resp %d, written at edge %llu",
+         rec.w[0] & 0xFF, rec.w[1], (rec.w[0] >> 16) & 0x3F, (rec.w[0] >> 8) & 0xFF, rec.slot,
+         r.resp, (unsigned long long)d.edge);
+  (void)n;
   for (auto &h : record_hooks) h(rec);
+}
+
+void records_due(uint64_t n) {
+  while (!deferred.empty()) {
+    hbd_ref_advance(ref, n);
+    if (hbd_ref_rec_pending(ref) > 0) {
+      record_check(deferred.front(), n);
+      deferred.pop_front();
+    } else if (n - deferred.front().edge > kDeferMax) {
+      const Written &d = deferred.front();
+      check(false, "record written at edge %llu (type %u, frame %u, tile %u) that the model never made",
+            (unsigned long long)d.edge, d.r.bytes[0],
+            word_of(&d.r.bytes[4]), d.r.bytes[2] & 0x3Fu);
+      deferred.pop_front();
+    } else {
+      break;
+    }
+  }
+}
+
+void record_response(uint64_t n, int bresp) {
+  if (b_queue.empty()) {
+    check(false, "write response with no complete burst in the memory model");
+    return;
+  }
+  Response r = std::move(b_queue.front());
+  b_queue.pop_front();
+  check(bresp == r.resp, "BRESP %d, memory model sent %d", bresp, r.resp);
+  if (r.resp == 0 && ring_size) ring_shadow[(r.addr - ring_base) / 256u] = r.bytes;
+  deferred.push_back({std::move(r), n});
+  records_due(n);
 }
 
 void measure_record(const Record &rec) {
@@ -744,12 +794,14 @@ void ring_setup(uint32_t base, uint32_t slots) {
 
 void ring_reader(uint64_t period) {
   ring_on = true;
-  spawn("ring reader", [period] {
-    while (ring_on) {
+  int generation = ++ring_generation;
+  spawn("ring reader", [period, generation] {
+    auto live = [generation] { return ring_on && generation == ring_generation && ring_size; };
+    while (live()) {
       wait(period);
-      if (!ring_on || !ring_size) break;
+      if (!live()) break;
       uint32_t wrp = rd_raw(HBD_REG_RING_WR) & 0xFFFFu;
-      if (!ring_on) break;
+      if (!live()) break;
       bool moved = false;
       while (ring_rd_sw != wrp && wrp < ring_size) {
         uint8_t got[256];
@@ -762,7 +814,7 @@ void ring_reader(uint64_t period) {
         ring_read++;
         moved = true;
       }
-      if (moved && ring_on) wr(HBD_REG_RING_RD, ring_rd_sw);
+      if (moved && live()) wr(HBD_REG_RING_RD, ring_rd_sw);
     }
   });
 }
@@ -774,12 +826,14 @@ void drain(uint64_t timeout) {
   wait_for(
       [] {
         hbd_ref_advance(ref, edge);
-        return hbd_ref_rec_pending(ref) == 0 && b_queue.empty() && w_cur.empty() && w_done.empty();
+        return hbd_ref_rec_pending(ref) == 0 && deferred.empty() && b_queue.empty() && w_cur.empty() &&
+               w_done.empty();
       },
       timeout, "every expected record to be written");
 }
 
 // TRIGGERS
+bool irq_level() { return irq_sampled; }
 uint64_t triggers_expected() { return trig_expected; }
 uint64_t triggers_seen() { return trig_seen; }
 
@@ -977,6 +1031,7 @@ extern "C" int tb_init(const char *test, const char *cases, const char *out, int
                        int tile_max, int lanes, int trees, int depth) {
   test_name = test;
   cases_dir = cases;
+  verbose = plusarg("verbose") != "";
   out_path = out;
   rng.seed((uint64_t)seed * 0x9E3779B97F4A7C15ull + 12345u);
   build.pixel_w = pixel_w;
@@ -1009,14 +1064,15 @@ extern "C" int tb_cycle(long long edge_n, svBit tready, svBit pready, int prdata
                         svBit *rst_n, svBit *psel, svBit *penable, svBit *pwrite, int *paddr,
                         int *pwdata, int *pstrb, svBit *tvalid, long long *tdata, svBit *tuser,
                         svBit *tlast) {
-  (void)irq;
   edge = (uint64_t)edge_n;
+  irq_sampled = irq;
 
   // SAMPLES OF THIS EDGE, in the order the model wants them
   if (!in_reset) {
     if (apb_state == APB_ACCESS && pready) apb_complete(edge, (uint32_t)prdata, pslverr);
     axis_sample(edge, tready);
     if (bvalid && bready) record_response(edge, bresp);
+    records_due(edge);
     trigger_sample(edge, trigger);
   }
 
@@ -1028,6 +1084,7 @@ extern "C" int tb_cycle(long long edge_n, svBit tready, svBit pready, int prdata
       hbd_ref_reset(ref);
       apb_abort();
       axis_abort();
+      trig_expected -= windows.size();  // pulses the reset cancels
       windows.clear();
       trig_prev = false;
       trig_stray = false;
@@ -1038,6 +1095,7 @@ extern "C" int tb_cycle(long long edge_n, svBit tready, svBit pready, int prdata
       w_cur.clear();
       w_done.clear();
       b_queue.clear();
+      deferred.clear();
       write_bursts = 0;
       in_reset = true;
     }

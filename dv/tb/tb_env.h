@@ -24,6 +24,7 @@ struct Build {
 };
 extern Build build;
 hbd_ref_t *model();
+std::string plusarg(const std::string &name);  // value of +name=value, "1" for a bare +name
 
 // CHECKS AND REPORTS
 void check(bool ok, const char *fmt, ...) __attribute__((format(printf, 2, 3)));
@@ -124,7 +125,8 @@ void ring_reader_stop();
 uint64_t ring_records_read();
 void drain(uint64_t timeout);       // until the model expects no more records
 
-// TRIGGERS
+// TRIGGERS AND INTERRUPT
+bool irq_level();  // irq_o at the last edge
 uint64_t triggers_expected();
 uint64_t triggers_seen();
 
