@@ -412,6 +412,9 @@ module tb_moments;
   stimulus stim = new();
   int pulse_percent;  // sideband pulse rate, per 1000 cycles
   int apply_percent = 25;  // contexts that come with reg_apply_geom
+  int foreign_permille = 10;  // cycles with an injected frame's context
+  bit foreign;
+  bit ctx_own;  // reg_ctx_valid answers a request of the ingress
   bit sof_log_on;
   bit [1:0] sof_log[$];  // {history reset, clear persistence} of each SOF token
   bit [2:0] pulse_later[4];  // beat pulses waiting for their cycle
@@ -449,18 +452,34 @@ module tb_moments;
     edge_count <= edge_count + 1;
     if (rst_n) begin
       ref_edge(edge_count, xfer, s_axis_tdata, s_axis_tuser, s_axis_tlast, inj_active, reg_inj_cmd,
-               reg_hist_clr, hist_reset_done, inj_exit, reg_ctx_valid, reg_apply_geom, ctx_wide,
-               ing_sof_req, ev_inj_drop, ing_last_beat, ing_in_frame, ing_hist_pend, events,
-               mom_valid, 32'(mom_kind), 32'(mom_tile), data_wide, mom_release_valid,
+               reg_hist_clr, hist_reset_done, inj_exit, reg_ctx_valid && ctx_own, reg_apply_geom,
+               ctx_wide, ing_sof_req, ev_inj_drop, ing_last_beat, ing_in_frame, ing_hist_pend,
+               events, mom_valid, 32'(mom_kind), 32'(mom_tile), data_wide, mom_release_valid,
                mom_release_bank, mom_release_bank_valid);
     end
 
     if (sof_log_on && mom_valid && mom_kind == TOK_SOF)
       sof_log.push_back({mom_data[CTX_HIST_RESET], mom_data[CTX_CLR_PERSIST]});
 
-    // context answer
-    reg_ctx_valid  <= ctx_due;
-    reg_apply_geom <= ctx_due && ($urandom_range(99, 0) < apply_percent);
+    // context answer, and now and then the context of an injected frame,
+    // which the ingress must ignore, with unrelated live values
+    foreign = !ctx_due && rst_n && ($urandom_range(999, 0) < foreign_permille);
+    reg_ctx_valid  <= ctx_due || foreign;
+    ctx_own        <= ctx_due;
+    reg_apply_geom <= (ctx_due || foreign) && ($urandom_range(99, 0) < apply_percent);
+    if (foreign) begin
+      reg_ctx        <= random_ctx();
+      cfg_frame_w    <= DIM_W'($urandom());
+      cfg_frame_h    <= DIM_W'($urandom());
+      cfg_tile_log2  <= TLOG2_W'($urandom());
+      cfg_grid_x0    <= DIM_W'($urandom());
+      cfg_grid_y0    <= DIM_W'($urandom());
+      cfg_tiles_x    <= TILES_X_W'($urandom());
+      cfg_tiles_y    <= TILES_Y_W'($urandom());
+      cfg_pedestal   <= 16'($urandom());
+      cfg_sat_level  <= 16'($urandom());
+      cfg_bright_thr <= 16'($urandom());
+    end
     if (ctx_due) begin
       reg_ctx        <= random_ctx();
       cfg_frame_w    <= DIM_W'(ctx_cfg.w);
