@@ -221,11 +221,15 @@ module hbd_regs #(
   localparam integer CNT_INC_W = LANE_W + 2;
   localparam integer CNT_IDX_W = 5;
   localparam integer TS_W = 64;
-  localparam [7:0] B0_PIXEL = PIXEL_W;
+  localparam integer PIXEL_I = PIXEL_W;
+  localparam integer LANES_I = LANES;
+  localparam integer TREES_I = TREES;
+  localparam integer DEPTH_I = DEPTH;
+  localparam [7:0] B0_PIXEL = PIXEL_I[7:0];
   localparam [7:0] B0_TILE = TILE_LOG2_MAX[7:0];
-  localparam [7:0] B0_LANES = LANES;
-  localparam [7:0] B0_DEPTH = DEPTH;
-  localparam [15:0] B1_TREES = TREES;
+  localparam [7:0] B0_LANES = LANES_I[7:0];
+  localparam [7:0] B0_DEPTH = DEPTH_I[7:0];
+  localparam [15:0] B1_TREES = TREES_I[15:0];
   localparam [15:0] B1_LATENCY = LATENCY[15:0];
   localparam [31:0] BUILD0_VALUE = {B0_DEPTH, B0_LANES, B0_TILE, B0_PIXEL};
   localparam [31:0] BUILD1_VALUE = {B1_LATENCY, B1_TREES};
@@ -715,12 +719,12 @@ module hbd_regs #(
     end
   end
 
-  // The read pointer is cleared with the recorder's write pointer, at the
-  // edge that ends the configuration pulse.
+  // The read pointer clears at the write edge and the recorder's write
+  // pointer one cycle later, with the configuration pulse.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_rd_q <= 16'd0;
-    end else if (ring_cfg_wr_q) begin
+    end else if (apb_wr_ring_cfg) begin
       ring_rd_q <= 16'd0;
     end else if (apb_wr_ring_rd) begin
       ring_rd_q <= apb_wvalue[15:0];
