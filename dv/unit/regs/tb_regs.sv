@@ -804,8 +804,6 @@ module tb_regs #(
   endtask
 
   task automatic test_commands();
-    logic [31:0] got;
-    int unsigned edge_cycle;
     // one-cycle pulses in the cycle after the access edge
     fork
       wr(HBD_REG_CTRL, 32'(1 << HBD_CTRL_LOAD));
@@ -895,12 +893,9 @@ module tb_regs #(
     check(ring_rd == 16'd0, "RING_RD port cleared");
     wr(HBD_REG_RING_RD, 32'd9);
     check(ring_rd == 16'd9, "RING_RD port");
-    edge_cycle = 0;
-    got = 0;
   endtask
 
   task automatic test_interrupts();
-    logic [31:0] got;
     logic [31:0] want;
     int src_of[EVENTS];
     // each event input and the status bit it sets
@@ -981,7 +976,6 @@ module tb_regs #(
     expect_rd(HBD_REG_IRQ_STATUS, 32'(1 << HBD_IRQ_TRIGGER), "W1C honors byte strobes");
     wr(HBD_REG_IRQ_STATUS, 32'h3FFF);
     wr(HBD_REG_IRQ_ENABLE, 32'd0);
-    got = 0;
   endtask
 
   task automatic test_counters();
@@ -1085,7 +1079,6 @@ module tb_regs #(
     bit geom;
     int unsigned sc;
     set_t s;
-    logic [31:0] got;
     // a frame start without an apply keeps the live set
     s = random_valid_set();
     write_set(s);
@@ -1123,7 +1116,6 @@ module tb_regs #(
     frame_model++;
     expect_ctx_set(c, live_model, 1'b1, 37, "injected frame");
     expect_rd(HBD_REG_FRAME_NUM, frame_model, "FRAME_NUM after the frame starts");
-    got = 0;
   endtask
 
   // Apply written at the edge of the tuser beat (offset 1: frame start in
