@@ -21,6 +21,7 @@ rtl/hbd_lzc.v
 rtl/hbd_model_store.v
 rtl/hbd_moments.v
 rtl/hbd_moments_acc.v
+rtl/hbd_moments_beat.v
 rtl/hbd_moments_mul.v
 rtl/hbd_moments_seg.v
 rtl/hbd_mul_wide.v
