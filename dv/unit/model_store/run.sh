@@ -1,0 +1,68 @@
+#!/bin/sh
+# Builds and runs the model store unit testbench for the default, small and
+# large builds from the repository root. Prints the summed check counts.
+set -u
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+here="$root/dv/unit/model_store"
+cd "$root"
+
+total_passed=0
+total_failed=0
+
+for build in default small large; do
+  case $build in
+    default) params="-GPIXEL_W=16 -GTILE_MAX=512 -GLANES=16 -GTREES=256 -GDEPTH=6" quick=0 trees=256 depth=6 ;;
+    small) params="-GPIXEL_W=12 -GTILE_MAX=64 -GLANES=4 -GTREES=64 -GDEPTH=4" quick=0 trees=64 depth=4 ;;
+    large) params="-GPIXEL_W=16 -GTILE_MAX=1024 -GLANES=4 -GTREES=512 -GDEPTH=8" quick=1 trees=512 depth=8 ;;
+  esac
+  out="$root/build/store/$build"
+  mkdir -p "$out"
+
+  if ! python3 "$here/make_images.py" --trees $trees --depth $depth --out "$out/images" \
+      > "$out/images.log" 2>&1; then
+    echo "FAIL $build: image builder, see build/store/$build/images.log"
+    total_failed=$((total_failed + 1))
+    continue
+  fi
+
+  # shellcheck disable=SC2086
+  if ! verilator --binary --timing --assert -j 0 \
+      --x-initial unique --x-assign unique \
+      -Irtl/include --top-module tb_model_store $params -GQUICK=$quick \
+      --output-split 8000 --output-split-cfuncs 200 \
+      --Mdir "$out/obj" -o tb_model_store -CFLAGS -O1 \
+      rtl/hbd_fifo.v rtl/hbd_crc32.v rtl/hbd_secded_enc.v rtl/hbd_secded_dec.v \
+      rtl/hbd_loader.v rtl/hbd_scrubber.v rtl/hbd_model_store.v rtl/hbd_axi_rd.v \
+      dv/bind/hbd_fifo_checker.sv dv/bind/hbd_model_store_checker.sv \
+      dv/bind/hbd_axi_rd_checker.sv \
+      "$here/tb_model_store.sv" "$here/tb_errors.cpp" \
+      > "$out/build.log" 2>&1; then
+    echo "FAIL $build: testbench build, see build/store/$build/build.log"
+    total_failed=$((total_failed + 1))
+    continue
+  fi
+
+  "$out/obj/tb_model_store" +verilator+seed+1 +verilator+rand+reset+2 \
+    +verilator+error+limit+1000000 +images="$out/images" > "$out/sim.log" 2>&1
+  status=$?
+  grep -E "FAIL|%Error" "$out/sim.log" | head -20
+  summary=$(grep -E "^[0-9]+ passed, [0-9]+ failed$" "$out/sim.log" | tail -1)
+  if [ -z "$summary" ]; then
+    echo "FAIL $build: no summary line (exit $status), see build/store/$build/sim.log"
+    total_failed=$((total_failed + 1))
+    continue
+  fi
+  build_passed=${summary%% passed*}
+  build_failed=${summary#*, }
+  build_failed=${build_failed%% failed}
+  if [ "$status" -ne 0 ] && [ "$build_failed" -eq 0 ]; then
+    echo "FAIL $build: exit $status with no failed check, see build/store/$build/sim.log"
+    build_failed=1
+  fi
+  echo "$build build: $build_passed checks passed, $build_failed failed"
+  total_passed=$((total_passed + build_passed))
+  total_failed=$((total_failed + build_failed))
+done
+
+echo "$total_passed passed, $total_failed failed"
+[ "$total_failed" -eq 0 ]
