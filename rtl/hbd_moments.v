@@ -36,7 +36,7 @@ module hbd_moments #(
   localparam integer VS1_W = COORD_W + S1_W;
   localparam integer VSQS0_W = VSQ_W + S0_W;
 
-  // Event pipeline word: {clear persist, history reset, bank valid, bank, discard, accept, start, discard prev}
+  // EVENT WORD
   localparam integer EVT_DISC_PREV = 0;
   localparam integer EVT_START = 1;
   localparam integer EVT_ACCEPT = 2;
