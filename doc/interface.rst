@@ -209,7 +209,8 @@ frame ends in one of four ways:
 - long line: beat W/4 - 1 without ``tlast``;
 - missing line: a ``tuser`` beat before the frame was accepted.
 
-A short or long line discards the frame on that beat. A ``tuser`` beat always
+A short or long line discards the frame on that beat, and the discarding beat
+adds no pixels, so a tile that would have been completed by it is not scored. A ``tuser`` beat always
 starts a new frame, so a missing line discards the old frame and the same
 beat is beat 0 of line 0 of the new one. A ``tuser`` beat that also has
 ``tlast`` is a short line of the new frame. Every beat after reset, an accepted frame or a
