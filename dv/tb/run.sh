@@ -6,8 +6,8 @@ cd "$root"
 
 build=${1:-small}
 shift || true
-ci_tests="main reset corners glitch review_empty review_inject review_store review_geometry \
-recorder_t64 recorder_overflow recorder_error store_errors store_blanking rate"
+ci_tests="main accuracy stress reset corners glitch history review_empty review_inject review_store \
+review_geometry scrub recorder_t64 recorder_overflow recorder_error store_errors store_blanking rate"
 tests=${*:-$ci_tests}
 
 flist=rtl/build_$build.f

@@ -187,6 +187,7 @@ uint64_t records_total = 0;
 uint32_t ring_base = 0;
 uint32_t ring_size = 0;
 uint32_t ring_rd_sw = 0;
+uint32_t ring_wr_checked = 0;  // slot after the last record the scoreboard has taken
 bool ring_on = false;
 int ring_generation = 0;
 uint64_t ring_read = 0;
@@ -698,6 +699,7 @@ void record_check(const Written &d, uint64_t n) {
          rec.w[0] & 0xFF, rec.w[1], (rec.w[0] >> 16) & 0x3F, (rec.w[0] >> 8) & 0xFF, rec.slot,
          r.resp, (unsigned long long)d.edge);
   (void)n;
+  if (rec.okay && ring_size) ring_wr_checked = (rec.slot + 1) % ring_size;
   for (auto &h : record_hooks) h(rec);
 }
 
@@ -790,6 +792,7 @@ void ring_setup(uint32_t base, uint32_t slots) {
   wr(HBD_REG_RING_BASE, base);
   wr(HBD_REG_RING_SIZE, slots);
   ring_rd_sw = 0;
+  ring_wr_checked = 0;
 }
 
 void ring_reader(uint64_t period) {
@@ -802,8 +805,10 @@ void ring_reader(uint64_t period) {
       if (!live()) break;
       uint32_t wrp = rd_raw(HBD_REG_RING_WR) & 0xFFFFu;
       if (!live()) break;
+      // Slots whose record the scoreboard has not taken yet wait for the next
+      // pass, so the model never sees a slot freed before it was written.
       bool moved = false;
-      while (ring_rd_sw != wrp && wrp < ring_size) {
+      while (ring_rd_sw != wrp && ring_rd_sw != ring_wr_checked && wrp < ring_size) {
         uint8_t got[256];
         mem_get(ring_base + 256u * ring_rd_sw, got, sizeof(got));
         auto s = ring_shadow.find(ring_rd_sw);

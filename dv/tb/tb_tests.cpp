@@ -27,9 +27,21 @@ void bring_up(uint32_t ring_slots = kRingSlots, uint64_t reader_period = 300) {
   rd(HBD_REG_ID);
   rd(HBD_REG_BUILD0);
   rd(HBD_REG_BUILD1);
-  wr(HBD_REG_TS_LOAD_LO, 0x00001000u);
-  wr(HBD_REG_TS_LOAD_HI, 0x00000002u);
+  const uint64_t ts0 = 0x0000000200001000ull;
+  wr(HBD_REG_TS_LOAD_LO, (uint32_t)ts0);
+  wr(HBD_REG_TS_LOAD_HI, (uint32_t)(ts0 >> 32));
   ctrl(HBD_CTRL_TS_LOAD);
+  uint64_t loaded = last_access_edge();
+
+  // the counter holds ts0 in the cycle after the write edge and counts every
+  // cycle; a read shows the value of its access cycle or the one before
+  uint32_t lo = rd_raw(HBD_REG_TS_LO);
+  uint64_t at = last_access_edge();
+  uint32_t hi = rd_raw(HBD_REG_TS_HI);
+  uint64_t ts = (uint64_t)hi << 32 | lo;
+  uint64_t want = ts0 + (at - 1 - loaded);
+  check(ts == want || ts + 1 == want, "timestamp 0x%016llx read at edge %llu, expected 0x%016llx",
+        (unsigned long long)ts, (unsigned long long)at, (unsigned long long)want);
   wr(HBD_REG_IRQ_ENABLE, all_irqs());
   if (ring_slots) {
     ring_setup(kRing, ring_slots);
@@ -688,6 +700,28 @@ void test_review_inject() {
   wait_inject();
   send_frame(c.frames[5 % scenes], traffic());
   send_frame(c.frames[6 % scenes], traffic());
+  wait_stream();
+  wait(build.latency + 300);
+
+  // a read error in the second frame's vectors aborts the injection
+  uint32_t bad = kInject + 128u * (uint32_t)(c.inj_tiles + 2) + 32u;
+  mem_error(bad, 16, true);
+  ctrl(HBD_CTRL_INJECT);
+  wait_inject();
+  mem_error(bad, 16, false);
+  uint32_t inj = rd(HBD_REG_INJ_STATUS);
+  check(inj >> HBD_INJ_ERR_BIT & 1, "INJ_STATUS 0x%08x after a read error, ERR expected", inj);
+
+  // refused requests: no frames, and too many tiles
+  wr(HBD_REG_INJ_FRAMES, 0);
+  ctrl(HBD_CTRL_INJECT);
+  wr(HBD_REG_INJ_FRAMES, (uint32_t)c.inj_frames);
+  wr(HBD_REG_INJ_TILES, 65);
+  ctrl(HBD_CTRL_INJECT);
+  wait(8);
+  rd(HBD_REG_STATUS);
+  rd(HBD_REG_IRQ_STATUS);
+  send_frame(c.frames[7 % scenes], traffic());
   finish();
 }
 
@@ -761,6 +795,38 @@ void test_review_store() {
   finish();
 }
 
+// SCRUBBER
+// Single-bit errors armed in both banks with the scrubber walking them while
+// frames are scored. Corrections never change a score, so every record is
+// still compared; the model leaves the ECC counters and status bits open.
+void test_scrub() {
+  const Case &c = load_case(case_name("main256"));
+  int scenes = scene_frames(c);
+  bring_up();
+  wr(HBD_REG_ECC_INJ_WORD, 5);
+  wr(HBD_REG_ECC_INJ, 11u << HBD_ECC_INJ_A_LSB | HBD_BIT(HBD_ECC_INJ_ARM));
+  start_case(c, c.ens[0], kImageA);
+  wr(HBD_REG_SCRUB_INT, 16);
+  send_frame(c.frames[0], traffic());
+  size_t word = hbd_ref_word_index(build.trees, 2, 1, 3);
+  wr(HBD_REG_ECC_INJ_WORD, (uint32_t)word);
+  wr(HBD_REG_ECC_INJ, 36u << HBD_ECC_INJ_A_LSB | HBD_BIT(HBD_ECC_INJ_ARM));
+  load(kImageB, c.ens[1].image);
+  send_frame(c.frames[1], traffic());
+  wait_stream();
+  ctrl(HBD_CTRL_SWAP);
+  for (int j = 2; j < 5; j++) send_frame(c.frames[j % scenes], traffic());
+  wait_stream();
+  wr(HBD_REG_SCRUB_INT, 1);
+  send_frame(c.frames[5 % scenes], traffic());
+  finish();
+  uint32_t corrected = rd_raw(HBD_REG_CNT_ECC_CORR);
+  uint32_t uncorrectable = rd_raw(HBD_REG_CNT_ECC_UNCORR);
+  info("scrub: CNT_ECC_CORR %u, CNT_ECC_UNCORR %u", corrected, uncorrectable);
+  check(corrected > 0 && uncorrectable == 0, "single-bit errors under scrub: %u corrected, %u uncorrectable",
+        corrected, uncorrectable);
+}
+
 // DESIGN REVIEWS 7 AND 8
 // Back-to-back frames with a geometry apply at the second; an apply taken by
 // a frame that is then discarded, followed by two accepted frames; a HIST_CLR
@@ -820,6 +886,29 @@ void test_review_geometry() {
   finish();
 }
 
+// HISTORY RESET
+// A HIST_CLR ahead of a frame, then the next frame after 1 to 400 idle
+// cycles. The flagged frame's acceptance ends the pending reset, so only the
+// first of each pair carries HIST_RESET.
+void test_history() {
+  const Case &c = load_case(case_name("main256"));
+  int scenes = scene_frames(c);
+  bring_up();
+  start_case(c, c.ens[0], kImageA);
+  send_frame(c.frames[0], traffic());
+  wait_stream();
+  wait(build.latency + 300);
+  int j = 1;
+  for (int gap : {1, 2, 4, 8, 16, 64, 400}) {
+    ctrl(HBD_CTRL_HIST_CLR);
+    send_frame(c.frames[j++ % scenes], back_to_back(gap));
+    send_frame(c.frames[j++ % scenes], traffic());
+    wait_stream();
+    wait(build.latency + 300);
+  }
+  finish();
+}
+
 // RECORDER
 // Every tile at T = 64 with 8 tiles across, 50 % wready and slow responses.
 void test_recorder_t64() {
@@ -833,7 +922,9 @@ void test_recorder_t64() {
   bring_up();
   onnx_register(c.ens[0]);
   start_case(c, c.ens[0], kImageA);
-  for (size_t j = 0; j < c.frames.size(); j++) send_frame(c.frames[j], back_to_back(2));
+  // the first frame carries the history reset and stands apart from the rest
+  send_frame(c.frames[0], back_to_back(2 * (int)build.latency));
+  for (size_t j = 1; j < c.frames.size(); j++) send_frame(c.frames[j], back_to_back(2));
   finish();
   uint32_t overflow = rd(HBD_REG_CNT_REC_OVERFLOW);
   check(overflow == 0, "%u records dropped as overflow at T = 64, 8 tiles across", overflow);
@@ -937,10 +1028,9 @@ void test_store_blanking() {
   send_idle(30000);
   wait_stream();
   load(kImageC, d.ens[0].image);
-  ctrl(HBD_CTRL_SWAP);
-  send_frame(frame(2), traffic());
-  wait_stream();
 
+  // one tile at the bottom right, so its token leaves after the last beat;
+  // applied here so that the two frames below carry no history reset
   long t = 1L << c.set.at("tile_log2");
   SetOpts one;
   one.tiles_x = 1;
@@ -948,7 +1038,11 @@ void test_store_blanking() {
   one.grid_x0 = c.width - t;
   one.grid_y0 = c.height - t;
   write_set(c, &c.ens[0], one);
-  ctrl(HBD_CTRL_APPLY);
+  wr(HBD_REG_CTRL, HBD_BIT(HBD_CTRL_APPLY) | HBD_BIT(HBD_CTRL_SWAP));
+  send_frame(frame(2), traffic());
+  send_frame(frame(6), traffic());
+  wait_stream();
+
   load(kImageB, c.ens[1].image);
   mem_put(kImageA, c.ens[0].image);
   wr(HBD_REG_MODEL_ADDR, kImageA);
@@ -983,10 +1077,10 @@ void test_rate() {
   s.rmode = 1;
   s.twidth = 1;
   start_case(c, c.ens[0], kImageA, s);
-  uint64_t first = now();
-  int frames = 0;
-  int last = 0;
-  for (int j = 0; j < 6; j++, frames++) last = send_frame(c.frames[(size_t)j], back_to_back(0));
+  // the first frame carries the history reset and stands apart from the run
+  int frames = 1;
+  int last = send_frame(c.frames[0], back_to_back(2 * (int)build.latency));
+  for (int j = 1; j < 6; j++, frames++) last = send_frame(c.frames[(size_t)j], back_to_back(0));
   load(kImageB, d.ens[0].image);
   SetOpts s2 = s;
   s2.twidth = 255;
@@ -996,7 +1090,6 @@ void test_rate() {
   wait_started(last);
   wr(HBD_REG_CTRL, HBD_BIT(HBD_CTRL_APPLY) | HBD_BIT(HBD_CTRL_SWAP));
   for (size_t j = 0; j < d.frames.size(); j++, frames++) last = send_frame(d.frames[j], back_to_back(0));
-  (void)first;
   uint64_t beats0 = beats_transferred();
   uint64_t start_edge = 0;
   wait_for([&start_edge, beats0] {
@@ -1038,6 +1131,8 @@ struct Registrar {
     register_test("review_inject", 3000000, test_review_inject);
     register_test("review_store", 4000000, test_review_store);
     register_test("review_geometry", 4000000, test_review_geometry);
+    register_test("history", 4000000, test_history);
+    register_test("scrub", 3000000, test_scrub);
     register_test("recorder_t64", 3000000, test_recorder_t64);
     register_test("recorder_overflow", 2000000, test_recorder_overflow);
     register_test("recorder_error", 2000000, test_recorder_error);
