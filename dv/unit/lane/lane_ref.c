@@ -84,6 +84,7 @@ static int32_t vectors[VECTORS][FEATURES];
 static uint32_t vector_flags[VECTORS];
 static int tb_failures = 0;
 static long equal_compares = 0;
+static long level_hits[16][2];  // corrected and uncorrectable words read per level
 
 static size_t word_index(int level, int lane, int slot, int node) {
   return level_base[level] + (((size_t)lane * slots + slot) << level) + node;
@@ -189,6 +190,8 @@ void ref_eval(int bank, int lane, int slot, int id, int *leaf, int *cls, int *co
     uint32_t word = decode(store[bank][word_index(level, lane, slot, node)], &single, &twice);
     *corrected |= single;
     *uncorrectable |= twice;
+    level_hits[level][0] += single;
+    level_hits[level][1] += twice;
     int feature = (int)(word & 31u);
     int32_t threshold = sext24(word >> 5);
     if (vec[feature] == threshold) equal_compares++;
@@ -197,8 +200,15 @@ void ref_eval(int bank, int lane, int slot, int id, int *leaf, int *cls, int *co
   uint32_t word = decode(store[bank][word_index(depth, lane, slot, node)], &single, &twice);
   *corrected |= single;
   *uncorrectable |= twice;
+  level_hits[depth][0] += single;
+  level_hits[depth][1] += twice;
   *leaf = (int)(word & 0xffffu);
   *cls = (int)((word >> 16) & 3u);
+}
+
+int ref_level_hits(int level, int uncorrectable) {
+  return level_hits[level][uncorrectable] > 0x7fffffff ? 0x7fffffff
+                                                       : (int)level_hits[level][uncorrectable];
 }
 
 int ref_equal_count(void) { return equal_compares > 0x7fffffff ? 0x7fffffff : (int)equal_compares; }

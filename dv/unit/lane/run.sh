@@ -1,21 +1,22 @@
 #!/bin/sh
-# Builds and runs the scorer unit testbench at depths 4, 6 and 8 from the
-# repository root. Each build prints its own "N passed, M failed" line and
-# the last line sums them.
-set -e
+# Builds and runs the scorer unit testbench from the repository root at
+# depths 4 to 8 and 4, 8 and 16 lanes. The builds are compiled in parallel.
+# Each prints its own "N passed, M failed" line and the last line sums them.
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 cd "$root"
-total_passed=0
-total_failed=0
-for build in "4 64 4" "16 256 6" "4 512 8" "8 128 5"; do
-  set -- $build
-  name="l$1_t$2_d$3"
-  out="$root/build/score/lane/$name"
+builds="4:64:4 16:256:6 4:512:8 16:64:5 8:128:7"
+
+build_one() {
+  lanes=${1%%:*}
+  rest=${1#*:}
+  trees=${rest%%:*}
+  depth=${rest#*:}
+  out="$root/build/score/lane/l${lanes}_t${trees}_d${depth}"
   mkdir -p "$out"
-  verilator --binary --timing --assert -j 0 \
+  verilator --binary --timing --assert -j 2 \
     --x-initial unique --x-assign unique \
     -Wno-fatal -Irtl/include --top-module tb_scorer \
-    -GLANES=$1 -GTREES=$2 -GDEPTH=$3 \
+    -GLANES=$lanes -GTREES=$trees -GDEPTH=$depth \
     --Mdir "$out/obj" -o tb_scorer \
     -CFLAGS -O2 \
     rtl/hbd_scorer.v rtl/hbd_tree_lane.v rtl/hbd_lane_level.v rtl/hbd_lane_leaf.v \
@@ -23,11 +24,32 @@ for build in "4 64 4" "16 256 6" "4 512 8" "8 128 5"; do
     dv/bind/hbd_fifo_checker.sv dv/bind/hbd_scorer_checker.sv \
     dv/bind/hbd_tree_lane_checker.sv \
     dv/unit/lane/tb_scorer.sv dv/unit/lane/lane_ref.c \
-    > "$out/build.log" 2>&1 || { cat "$out/build.log"; echo "0 passed, 1 failed"; exit 1; }
+    > "$out/build.log" 2>&1
+  echo $? > "$out/build.rc"
+}
+
+for build in $builds; do
+  build_one "$build" &
+done
+wait
+
+total_passed=0
+total_failed=0
+for build in $builds; do
+  lanes=${build%%:*}
+  rest=${build#*:}
+  name="l${lanes}_t${rest%%:*}_d${rest#*:}"
+  out="$root/build/score/lane/$name"
+  if [ "$(cat "$out/build.rc")" != 0 ]; then
+    cat "$out/build.log"
+    echo "$name: build failed"
+    total_failed=$((total_failed + 1))
+    continue
+  fi
   rc=0
   "$out/obj/tb_scorer" +verilator+seed+1 +verilator+rand+reset+2 \
     +verilator+error+limit+100 > "$out/run.log" 2>&1 || rc=$?
-  cat "$out/run.log" | grep -v "passed, .* failed" || true
+  grep -v -E '^[0-9]+ passed, [0-9]+ failed$' "$out/run.log" || true
   line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$out/run.log" | tail -n 1)
   if [ -z "$line" ]; then
     echo "$name: no result line (exit $rc)"

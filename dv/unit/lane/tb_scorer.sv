@@ -63,6 +63,10 @@ module tb_scorer #(
     output int uncorrectable
   );
   import "DPI-C" function int ref_equal_count();
+  import "DPI-C" function int ref_level_hits(
+    input int level,
+    input int uncorrectable
+  );
   import "DPI-C" function void tb_fail(input string what);
 
   // CLOCK AND RESET
@@ -162,13 +166,14 @@ module tb_scorer #(
   endfunction
 
   // STIMULUS COVERAGE
-  int cov_exact_latency = 0;
+  int cov_idle_queue = 0;
   int cov_inj_stall = 0;
   int cov_queue_full = 0;
   int cov_mnt_held = 0;
   int cov_corrected = 0;
   int cov_uncorrectable = 0;
   int cov_no_model = 0;
+  int cov_queued = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -302,9 +307,9 @@ module tb_scorer #(
   endtask
 
   // SLOT RESULT MONITOR
-  // A token that reaches an idle queue issues two cycles after it arrives.
-  // Behind other tokens it issues when they are done, and the queue may add
-  // a cycle or two there, so that case is checked against a window.
+  // A token issues two cycles after it arrives, or in the cycle after the
+  // tokens ahead of it have issued, whichever is later. The queue FIFO shows
+  // its head whenever it is not empty, so the issue cycle is exact.
   longint prev_end = -1000;
   int out_slot = 0;
   bit overdue_reported = 1'b0;
@@ -371,7 +376,6 @@ module tb_scorer #(
     longint now;
     longint stage0;
     longint lower;
-    bit exact;
     token_t token;
 
     now = cycle + 1;
@@ -390,10 +394,9 @@ module tb_scorer #(
         end
         if (out_slot == 0) begin
           lower = (token.arrival + 2 > prev_end + 1) ? token.arrival + 2 : prev_end + 1;
-          exact = (prev_end <= token.arrival + 1);
-          if (exact) cov_exact_latency++;
-          check(stage0 >= lower && stage0 <= lower + (exact ? 0 : 2), $sformatf(
-                "token issued at %0d, expected %0d%s", stage0, lower, exact ? "" : " to +2"));
+          if (prev_end <= token.arrival + 1) cov_idle_queue++;
+          else cov_queued++;
+          check(stage0 == lower, $sformatf("token issued at %0d, expected %0d", stage0, lower));
         end else begin
           check(stage0 == prev_end + 1, "slots of a tile are not contiguous");
         end
@@ -429,7 +432,7 @@ module tb_scorer #(
       if (sent.size() > 0 && !overdue_reported) begin
         token = sent[0];
         lower = (token.arrival + 2 > prev_end + 1) ? token.arrival + 2 : prev_end + 1;
-        if ((out_slot > 0) || (now - STAGES > lower + 2)) begin
+        if ((out_slot > 0) || (now - STAGES > lower)) begin
           check(1'b0, $sformatf("token of kind %0d overdue", token.kind));
           overdue_reported = 1'b1;
         end
@@ -639,16 +642,23 @@ module tb_scorer #(
       wait_drained();
     end
 
-    check(cov_exact_latency > 0, "no token met an idle queue");
+    check(cov_idle_queue > 0, "no token met an idle queue");
+    check(cov_queued > 0, "no token waited in the queue");
     check(cov_inj_stall > 0 || SLOTS < 32, "injector never held off");
     check(cov_queue_full > 0 || SLOTS < 32, "queue never full");
     check(cov_mnt_held > 0, "maintenance never held off by a lane read");
     check(cov_corrected > 0, "no corrected evaluation");
     check(cov_uncorrectable > 0, "no uncorrectable evaluation");
+    for (int level = 0; level < LEVELS; level++) begin
+      check(ref_level_hits(level, 0) > 0 && ref_level_hits(level, 1) > 0,
+            $sformatf("level %0d: no evaluation read a corrected and an uncorrectable word", level));
+    end
     check(cov_no_model > 0, "no frame without a bank");
     check(ref_equal_count() > 0, "no feature equal to its threshold");
     $display("lanes %0d trees %0d depth %0d: %0d maintenance writes, %0d reads", LANES, TREES,
              DEPTH, mnt_writes, mnt_reads);
+    $display("%0d tokens met an idle queue, %0d waited behind others", cov_idle_queue,
+             cov_queued);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "scorer unit test failed");
     $finish;
