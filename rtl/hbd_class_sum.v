@@ -47,31 +47,34 @@ module hbd_class_sum #(
   // STAGE 1: GROUPS OF FOUR LANES
   reg [PART_W-1:0] cs_part_s1[0:CLASSES*GROUPS-1];
 
-  integer cls;
-  integer group;
-  always @(posedge clk) begin
-    for (cls = 0; cls < CLASSES; cls = cls + 1) begin
-      for (group = 0; group < GROUPS; group = group + 1) begin
-        cs_part_s1[cls*GROUPS+group] <= (leaf_of(
-            cs_leaf[(4*group+0)*LEAF_W+:LEAF_W],
-            cs_class[(4*group+0)*CLASS_W+:CLASS_W],
-            cls[CLASS_W-1:0]
-        ) + leaf_of(
-            cs_leaf[(4*group+1)*LEAF_W+:LEAF_W],
-            cs_class[(4*group+1)*CLASS_W+:CLASS_W],
-            cls[CLASS_W-1:0]
-        )) + (leaf_of(
-            cs_leaf[(4*group+2)*LEAF_W+:LEAF_W],
-            cs_class[(4*group+2)*CLASS_W+:CLASS_W],
-            cls[CLASS_W-1:0]
-        ) + leaf_of(
-            cs_leaf[(4*group+3)*LEAF_W+:LEAF_W],
-            cs_class[(4*group+3)*CLASS_W+:CLASS_W],
-            cls[CLASS_W-1:0]
-        ));
+  genvar cls;
+  genvar lane;
+  genvar group;
+  generate
+    for (cls = 0; cls < CLASSES; cls = cls + 1) begin : g_class
+      localparam integer CLASS_INT = cls;
+      localparam [CLASS_W-1:0] CLASS_ID = CLASS_INT[CLASS_W-1:0];
+
+      wire [LANES*PART_W-1:0] masked;
+
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        assign masked[lane*PART_W+:PART_W] = leaf_of(
+            cs_leaf[lane*LEAF_W+:LEAF_W], cs_class[lane*CLASS_W+:CLASS_W], CLASS_ID
+        );
+      end
+
+      for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+        wire [PART_W-1:0] low = masked[(4*group)*PART_W+:PART_W] +
+            masked[(4*group+1)*PART_W+:PART_W];
+        wire [PART_W-1:0] high = masked[(4*group+2)*PART_W+:PART_W] +
+            masked[(4*group+3)*PART_W+:PART_W];
+
+        always @(posedge clk) begin
+          cs_part_s1[cls*GROUPS+group] <= low + high;
+        end
       end
     end
-  end
+  endgenerate
 
   // STAGE 2: UP TO FOUR GROUPS
   reg [SUM_W-1:0] cs_sum_s2[0:CLASSES-1];

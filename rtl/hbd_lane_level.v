@@ -124,8 +124,6 @@ module hbd_lane_level #(
   reg  [       LEVEL:0] lv_node_s3;
   reg  [           1:0] lv_flags_s3;
 
-  // The node index rides along with the word so that the next level can
-  // form 2n + right.
   generate
     if (LEVEL > 0) begin : g_node_next
       reg [LEVEL-1:0] lv_node_s1;

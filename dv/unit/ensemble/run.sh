@@ -1,27 +1,49 @@
 #!/bin/sh
-# Builds and runs the ensemble unit testbench at several lane and tree counts
-# from the repository root. Each build prints its own "N passed, M failed"
-# line and the last line sums them.
-set -e
+# Builds and runs the ensemble unit testbench from the repository root at
+# 4, 8 and 16 lanes and 4 to 128 slots. The builds are compiled in parallel.
+# Each prints its own "N passed, M failed" line and the last line sums them.
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 cd "$root"
-total_passed=0
-total_failed=0
-for build in "16 64" "16 256" "8 128" "4 512"; do
-  set -- $build
-  name="l$1_t$2"
-  out="$root/build/score/ensemble/$name"
+builds="16:64:6 16:256:6 8:128:6 4:512:6"
+
+build_one() {
+  lanes=${1%%:*}
+  rest=${1#*:}
+  trees=${rest%%:*}
+  depth=${rest#*:}
+  out="$root/build/score/ensemble/l${lanes}_t${trees}_d${depth}"
   mkdir -p "$out"
-  verilator --binary --timing --assert -j 0 \
+  verilator --binary --timing --assert -j 2 \
     --x-initial unique --x-assign unique \
     -Wno-fatal -Irtl/include --top-module tb_ensemble \
-    -GLANES=$1 -GTREES=$2 \
+    -GLANES=$lanes -GTREES=$trees -GDEPTH=$depth \
     --Mdir "$out/obj" -o tb_ensemble \
     -CFLAGS -O2 \
     rtl/hbd_ensemble.v rtl/hbd_class_sum.v rtl/hbd_fifo.v rtl/hbd_ram_1r1w.v \
     dv/bind/hbd_fifo_checker.sv dv/bind/hbd_ensemble_checker.sv \
     dv/unit/ensemble/tb_ensemble.sv dv/unit/ensemble/ens_ref.c \
-    > "$out/build.log" 2>&1 || { cat "$out/build.log"; echo "0 passed, 1 failed"; exit 1; }
+    > "$out/build.log" 2>&1
+  echo $? > "$out/build.rc"
+}
+
+for build in $builds; do
+  build_one "$build" &
+done
+wait
+
+total_passed=0
+total_failed=0
+for build in $builds; do
+  lanes=${build%%:*}
+  rest=${build#*:}
+  name="l${lanes}_t${rest%%:*}_d${rest#*:}"
+  out="$root/build/score/ensemble/$name"
+  if [ "$(cat "$out/build.rc")" != 0 ]; then
+    cat "$out/build.log"
+    echo "$name: build failed"
+    total_failed=$((total_failed + 1))
+    continue
+  fi
   rc=0
   "$out/obj/tb_ensemble" +verilator+seed+1 +verilator+rand+reset+2 \
     +verilator+error+limit+100 > "$out/run.log" 2>&1 || rc=$?

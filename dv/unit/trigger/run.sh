@@ -1,24 +1,47 @@
 #!/bin/sh
-# Builds and runs the trigger unit testbench at the default and the large
-# latency from the repository root. The last line sums the builds.
-set -e
+# Builds and runs the trigger unit testbench from the repository root at the
+# default and the large latency. The builds are compiled in parallel. Each
+# prints its own "N passed, M failed" line and the last line sums them.
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 cd "$root"
-total_passed=0
-total_failed=0
-for build in "16 256 6" "4 512 8"; do
-  set -- $build
-  name="l$1_t$2_d$3"
-  out="$root/build/score/trigger/$name"
+builds="16:256:6 4:512:8"
+
+build_one() {
+  lanes=${1%%:*}
+  rest=${1#*:}
+  trees=${rest%%:*}
+  depth=${rest#*:}
+  out="$root/build/score/trigger/l${lanes}_t${trees}_d${depth}"
   mkdir -p "$out"
-  verilator --binary --timing --assert -j 0 \
+  verilator --binary --timing --assert -j 2 \
     --x-initial unique --x-assign unique \
     -Wno-fatal -Irtl/include --top-module tb_trigger \
-    -GLANES=$1 -GTREES=$2 -GDEPTH=$3 \
+    -GLANES=$lanes -GTREES=$trees -GDEPTH=$depth \
     --Mdir "$out/obj" -o tb_trigger \
     -CFLAGS -O2 \
     rtl/hbd_trigger.v dv/bind/hbd_trigger_checker.sv dv/unit/trigger/tb_trigger.sv \
-    > "$out/build.log" 2>&1 || { cat "$out/build.log"; echo "0 passed, 1 failed"; exit 1; }
+    > "$out/build.log" 2>&1
+  echo $? > "$out/build.rc"
+}
+
+for build in $builds; do
+  build_one "$build" &
+done
+wait
+
+total_passed=0
+total_failed=0
+for build in $builds; do
+  lanes=${build%%:*}
+  rest=${build#*:}
+  name="l${lanes}_t${rest%%:*}_d${rest#*:}"
+  out="$root/build/score/trigger/$name"
+  if [ "$(cat "$out/build.rc")" != 0 ]; then
+    cat "$out/build.log"
+    echo "$name: build failed"
+    total_failed=$((total_failed + 1))
+    continue
+  fi
   rc=0
   "$out/obj/tb_trigger" +verilator+seed+1 +verilator+rand+reset+2 \
     +verilator+error+limit+100 > "$out/run.log" 2>&1 || rc=$?
