@@ -53,8 +53,11 @@ module hbd_fifo_checker #(
   ));
 
   // RESET
+  // Checked from the second cycle of reset on. The simulator models the
+  // asynchronous reset as an edge, so a reset that starts low from random
+  // initial state only clears the flops at the first clock edge.
   a_reset_empty :
-  assert property (@(posedge clk) !rst_n |-> count == 0 && !out_valid && in_ready);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> count == 0 && !out_valid && in_ready);
 
 endmodule
 

@@ -6,6 +6,7 @@ module hbd_tree_lane_checker #(
     parameter DEPTH    = 6
 ) (
     clk,
+    rst_n,
     ln_read,
     mnt_en,
     mnt_we
@@ -16,6 +17,7 @@ module hbd_tree_lane_checker #(
   /* verilator lint_on UNUSEDPARAM */
 
   input clk;
+  input rst_n;
   input [LEVELS-1:0] ln_read;
   input [LEVELS-1:0] mnt_en;
   input mnt_we;
@@ -24,10 +26,11 @@ module hbd_tree_lane_checker #(
   // A maintenance access never shares a cycle with a lane read of the same
   // level, and it addresses one level at a time.
   a_port_free :
-  assert property (@(posedge clk) (ln_read & mnt_en) == {LEVELS{1'b0}});
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ln_read & mnt_en) == {LEVELS{1'b0}});
 
   a_one_level :
-  assert property (@(posedge clk) $onehot0(mnt_en));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mnt_en));
 
   // COVER
   c_write :
@@ -43,6 +46,7 @@ bind hbd_tree_lane hbd_tree_lane_checker #(
     .DEPTH   (DEPTH)
 ) u_hbd_tree_lane_checker (
     .clk    (clk),
+    .rst_n  (hbd_scorer.rst_n),
     .ln_read(ln_read),
     .mnt_en (mnt_en),
     .mnt_we (mnt_we)
