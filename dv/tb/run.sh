@@ -47,12 +47,11 @@ if [ -n "$stale" ]; then
 fi
 
 # BUILD
-# -y rtl finds a unit whose file the list does not name yet.
 binds=$(ls dv/bind/*.sv)
 verilator --binary --timing --assert -j 0 -Wno-fatal --timescale 1ps/1ps \
   --x-initial unique --x-assign unique \
   --top-module tb_top --Mdir "$obj" -o Vtb_top \
-  -f "$flist" -y rtl \
+  -f "$flist" \
   dv/tb/hbd_tb_pkg.sv dv/tb/hbd_tb_axi_rd_mem.sv dv/tb/hbd_tb_axi_wr_mem.sv dv/tb/tb_top.sv \
   $binds \
   dv/tb/tb_env.cpp dv/tb/tb_tests.cpp dv/model/hbd_ref_*.c \

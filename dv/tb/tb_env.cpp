@@ -135,6 +135,8 @@ ApbPtr apb_cur;
 int apb_state = APB_IDLE;
 uint64_t apb_last_edge = 0;
 uint64_t axis_release = 0;  // a held sync beat may be driven after this edge
+ApbPtr sync_running;          // sync write started and not yet verified
+uint64_t sync_beat_edge = 0;  // edge that transferred its beat
 
 // PIXEL STREAM
 enum { ITEM_FRAME, ITEM_BEATS, ITEM_IDLE };
@@ -322,7 +324,6 @@ void apb_complete(uint64_t n, uint32_t prdata, bool pslverr) {
   apb_last_edge = n;
   apb_cur.reset();
   apb_state = APB_IDLE;
-
   if (op->write) {
     int exp = hbd_ref_apb_write(ref, n, op->addr, op->data, op->strb);
     check(pslverr == (exp != 0), "APB write 0x%03x = 0x%08x: PSLVERR %d, expected %d", op->addr,
@@ -374,6 +375,12 @@ void apb_drive(uint64_t n, svBit *psel, svBit *penable, svBit *pwrite, int *padd
     if (go) {
       apb_queue.pop_front();
       op->started = true;
+      if (op->sync) {
+        check(!sync_running || !sync_running->done || sync_running->aborted,
+              "write to 0x%03x landed but its beat was never transferred", sync_running ? sync_running->addr : 0);
+        sync_running = op;
+        sync_beat_edge = 0;
+      }
       apb_cur = op;
       apb_state = APB_SETUP;
     }
@@ -533,6 +540,11 @@ void axis_sample(uint64_t n, bool tready) {
   hbd_ref_beat(ref, n, axis_beat.data, axis_beat.user, axis_beat.last);
   beats_total++;
   AxisItem &it = *axis_owner;
+  const ApbPtr &sync = sync_running;
+  if (sync && sync->sync_tag == it.tag && !sync_beat_edge &&
+      (it.kind == ITEM_BEATS ? (int)it.index == sync->sync_beat
+                             : it.line == sync->sync_line && it.beat == sync->sync_beat))
+    sync_beat_edge = n;
   if (axis_beat.user) {
     uint32_t v = 0, m = 0;
     hbd_ref_reg_expect(ref, HBD_REG_FRAME_NUM, &v, &m);
@@ -550,6 +562,18 @@ void axis_sample(uint64_t n, bool tready) {
     info("frame %u last beat", it.frame_num);
   axis_valid = false;
   axis_owner.reset();
+}
+
+// A write meant to meet a beat must land exactly its offset of edges after it.
+void sync_verify() {
+  if (!sync_running || !sync_running->done || !sync_beat_edge) return;
+  const ApbOp &op = *sync_running;
+  if (!op.aborted)
+    check((int64_t)op.edge - (int64_t)sync_beat_edge == op.sync_offset,
+          "write to 0x%03x meant for %d edges after beat %d of line %d landed at edge %llu, beat at %llu",
+          op.addr, op.sync_offset, op.sync_beat, op.sync_line, (unsigned long long)op.edge,
+          (unsigned long long)sync_beat_edge);
+  sync_running.reset();
 }
 
 void axis_abort() {
@@ -1076,6 +1100,7 @@ extern "C" int tb_cycle(long long edge_n, svBit tready, svBit pready, int prdata
   if (!in_reset) {
     if (apb_state == APB_ACCESS && pready) apb_complete(edge, (uint32_t)prdata, pslverr);
     axis_sample(edge, tready);
+    sync_verify();
     if (bvalid && bready) record_response(edge, bresp);
     records_due(edge);
     trigger_sample(edge, trigger);
@@ -1089,6 +1114,7 @@ extern "C" int tb_cycle(long long edge_n, svBit tready, svBit pready, int prdata
       hbd_ref_reset(ref);
       apb_abort();
       axis_abort();
+      sync_running.reset();
       trig_expected -= windows.size();  // pulses the reset cancels
       windows.clear();
       trig_prev = false;
