@@ -37,7 +37,7 @@ int fails = 0;
 int fail_prints = 0;
 bool finished = false;
 bool verbose = false;
-const int kFailPrintMax = 60;
+const int kFailPrintMax = 100;
 const int kResetCycles = 8;
 const int kResetIgnore = 4;  // the block ignores its inputs for three edges after release
 
