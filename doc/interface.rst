@@ -210,7 +210,10 @@ frame ends in one of four ways:
 - missing line: a ``tuser`` beat before the frame was accepted.
 
 A short or long line discards the frame on that beat, and the discarding beat
-adds no pixels, so a tile that would have been completed by it is not scored. A ``tuser`` beat always
+adds no pixels, so a tile that would have been completed by it is not scored.
+A tile whose last segment ended before the discarding beat (a tile of a band
+completed earlier, or one whose part of the last line was already passed) is
+scored, and its tile record is written in record mode 2. A ``tuser`` beat always
 starts a new frame, so a missing line discards the old frame and the same
 beat is beat 0 of line 0 of the new one. A ``tuser`` beat that also has
 ``tlast`` is a short line of the new frame. Every beat after reset, an accepted frame or a
@@ -406,10 +409,14 @@ changes nothing. Injected frames neither read nor write it.
 
 A history reset is requested by ``CTRL.HIST_CLR`` or by an accepted apply that
 changes ``TILE_LOG2``, ``GRID_X0``, ``GRID_Y0``, ``TILES_X`` or ``TILES_Y``.
-It stays pending (``STATUS.HIST_PEND``) until a flagged frame is accepted.
-Every pixel frame that starts while it is pending is flagged (record flag
-``HIST_RESET``), reads no history (its temporal features take their
-defaults) and, when accepted, becomes the only frame in the history.
+It stays pending (``STATUS.HIST_PEND``) until a flagged frame is accepted,
+and the pending bit clears at that frame's last beat unless a new request
+arrived after the frame's start. Every pixel frame whose ``tuser`` beat is
+transferred while it is pending is flagged (record flag ``HIST_RESET``), reads
+no history (its temporal features take their defaults) and, when accepted,
+becomes the only frame in the history. A frame that starts right after the
+flagged frame's last beat is therefore not flagged, and it compares against
+the flagged frame.
 
 Scoring
 -------
