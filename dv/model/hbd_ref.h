@@ -82,7 +82,8 @@ size_t hbd_ref_image_bytes(int trees, int depth);
 uint32_t hbd_ref_crc32(const uint8_t *data, size_t len);
 
 /* Load check of an image of len bytes against the build: returns the
-   LOAD_STATUS cause 0 to 5 (no read errors here). */
+   LOAD_STATUS cause 0 to 5 (no read errors here), the length first, then
+   causes 1 to 3 in order, then the CRC. */
 int hbd_ref_image_check(const uint8_t *img, size_t len, int trees, int depth);
 
 /* Every cause 1 to 5 that the image breaks, as a bit mask (bit c). */
@@ -162,8 +163,8 @@ void hbd_ref_advance(hbd_ref_t *r, uint64_t cycle);
    call or a CTRL.TS_LOAD, timestamps are masked. */
 void hbd_ref_ts_origin(hbd_ref_t *r, uint64_t cycle);
 
-/* Causes the last load may report as a bit mask (bit c for cause c), where
-   the specification leaves the order of checks open. */
+/* Cause the last load reports as a bit mask (bit c for cause c). The order
+   of checks is fixed, so exactly one bit is set. */
 int hbd_ref_load_causes(const hbd_ref_t *r);
 
 /* Count of stimulus the model found inconsistent (each printed to stderr). */

@@ -211,8 +211,6 @@ static int live_bank(const hbd_ref_t *r) {
   return -1;
 }
 
-/* The specification does not name the target when no bank is LIVE. The
-   model assumes bank 0 then. */
 static void load_command(hbd_ref_t *r) {
   int live = live_bank(r);
   int target = live < 0 ? 0 : 1 - live;
@@ -249,33 +247,36 @@ static void load_command(hbd_ref_t *r) {
   }
 }
 
-/* Evaluate the image in memory now; the outcome is applied at load_done. */
+/* Evaluate the image in memory now; the outcome is applied at load_done.
+   The cause is the first failure in read order: the length at the command,
+   a read error on a header beat, the header checks 1 to 3, a read error on a
+   later beat, then the CRC. */
 static void start_load(hbd_ref_t *r) {
   size_t size = hbd_ref_image_bytes(r->trees, r->depth);
   size_t len = r->model_len;
-  size_t span = len < size ? len : size;
-  uint8_t *img = mem_copy(r, r->model_addr, len > size ? size : len);
-  int causes = hbd_ref_image_causes(img, span, r->trees, r->depth);
-  int err = ref_mem_err(r, r->model_addr, (uint32_t)span);
-  int err_header = ref_mem_err(r, r->model_addr, span < 64 ? (uint32_t)span : 64u);
+  uint8_t *img;
+  int causes;
 
-  if (len != size) causes |= 1 << 4;
   r->load_cause = 0;
-  for (int c = 1; c <= 5; c++)
-    if (causes & (1 << c)) {
-      r->load_cause = c;
-      break;
-    }
-  if (err) {
-    /* The data of an erroring beat is not defined, so header and CRC causes
-       are also possible. */
-    r->load_cause = 6;
-    causes |= 1 << 6 | 1 << 5;
-    if (err_header) causes |= 1 << 1 | 1 << 2 | 1 << 3;
-  }
-  r->load_causes = causes ? causes : 1;
   hbd_ref_ens_release(&r->load_ens);
   r->load_has_ens = 0;
+  if (len != size) {
+    r->load_cause = 4;
+    r->load_causes = 1 << 4;
+    return;
+  }
+
+  img = mem_copy(r, r->model_addr, size);
+  causes = hbd_ref_image_causes(img, size, r->trees, r->depth);
+  if (ref_mem_err(r, r->model_addr, 64)) {
+    r->load_cause = 6;
+  } else {
+    for (int c = 1; c <= 3 && !r->load_cause; c++)
+      if (causes & (1 << c)) r->load_cause = c;
+    if (!r->load_cause && ref_mem_err(r, r->model_addr, (uint32_t)size)) r->load_cause = 6;
+    if (!r->load_cause && (causes & (1 << 5))) r->load_cause = 5;
+  }
+  r->load_causes = 1 << r->load_cause;
   if (r->load_cause == 0) r->load_has_ens = hbd_ref_ens_from_image(&r->load_ens, img, size, r->trees, r->depth) == 0;
   free(img);
 }
@@ -360,7 +361,10 @@ static void start_of_frame(hbd_ref_t *r, uint64_t cycle, int injected, ctx_t *c)
       int geom = 0;
       for (int i = C_TILE_LOG2; i <= C_TILES_Y; i++) geom |= r->shadow[i] != r->live[i];
       memcpy(r->live, r->shadow, sizeof(r->live));
-      if (geom) r->hist_pend = 1;
+      if (geom) {
+        r->hist_pend = 1;
+        r->hist_new = 1;
+      }
     } else {
       ref_count(r, K_APPLY_REF);
       ref_irq(r, HBD_IRQ_APPLY_ERR);
@@ -478,12 +482,57 @@ void hbd_ref_inject_done(hbd_ref_t *r, uint64_t cycle) {
 }
 
 /* PIXEL FRAME ENDS */
-/* A frame discarded before its first band passes its flags on to the next
-   frame that scores a band. One discarded later loses them. */
-static void frame_discard(hbd_ref_t *r, int counter) {
+/* The first scored tile carries the frame's start to the decision logic, so
+   a clear-persistence flag acts there even if the frame is discarded later. */
+static void tile_done(hbd_ref_t *r, int idx, uint64_t make) {
+  ctx_t *c = &r->fctx;
+  tile_t *t = &r->tile[idx];
+
+  if (r->scored == 0) {
+    c->hist_reset |= r->carry_hist;
+    c->clr_persist |= r->carry_clr;
+    r->carry_hist = 0;
+    r->carry_clr = 0;
+    if (c->clr_persist) r->phist = 0;
+  }
+  r->scored++;
+  hbd_ref_features(&r->mom[idx], c->hist_reset ? NULL : &r->hist[idx], c->tile_log2, t->feat,
+                   &t->fflags, t->dbl);
+  t->has_dbl = 1;
+  ref_score_tile(r, c, t, idx);
+  if (c->rmode == 2) ref_tile_record(r, c, t, idx, make);
+}
+
+/* Band of the current line when it is a band's last line, else -1 */
+static int closing_band(const hbd_ref_t *r) {
+  const ctx_t *c = &r->fctx;
+  int t = c->tile_log2;
+  int rel = r->line - (int)c->set[C_GRID_Y0] + 1;
+
+  if (rel <= 0 || (rel & ((1 << t) - 1)) != 0 || (rel >> t) > c->tiles_y) return -1;
+  return (rel >> t) - 1;
+}
+
+/* Last beat of tile column col in a line */
+static int segment_end(const hbd_ref_t *r, int col) {
+  const ctx_t *c = &r->fctx;
+  return (int)(c->set[C_GRID_X0] / 4) + ((col + 1) << (c->tile_log2 - 2)) - 1;
+}
+
+/* A discard on a band's last line still scores the tiles whose segment of
+   that line ended before the discarding beat (r->beat). A frame discarded
+   before any tile was scored passes its flags on to the next frame that
+   scores one. */
+static void frame_discard(hbd_ref_t *r, int counter, uint64_t cycle) {
+  int band = closing_band(r);
+
+  if (band >= 0)
+    for (int col = 0; col < r->fctx.tiles_x && segment_end(r, col) < r->beat; col++)
+      tile_done(r, band * r->fctx.tiles_x + col, cycle + r->latency);
+
   ref_count(r, counter);
   ref_irq(r, HBD_IRQ_DISCARD);
-  if (r->bands == 0) {
+  if (r->scored == 0) {
     r->carry_hist |= r->fctx.hist_reset;
     r->carry_clr |= r->fctx.clr_persist;
   }
@@ -491,6 +540,8 @@ static void frame_discard(hbd_ref_t *r, int counter) {
   r->ing = ING_IDLE;
 }
 
+/* The pending history reset clears at the flagged frame's last beat unless
+   a new request came after the frame's start. */
 static void frame_accept(hbd_ref_t *r, uint64_t cycle) {
   ctx_t *c = &r->fctx;
 
@@ -498,34 +549,15 @@ static void frame_accept(hbd_ref_t *r, uint64_t cycle) {
   ref_decide(r, c, r->tile, cycle);
   if (c->hist_reset) {
     memset(r->hist, 0, sizeof(r->hist));
-    r->hist_pend = 0;
+    if (!r->hist_new) r->hist_pend = 0;
   }
   for (int t = 0; t < c->tiles; t++) hbd_ref_hist_push(&r->hist[t], &r->mom[t]);
   r->ing = ING_IDLE;
 }
 
-/* A band is scored once the tlast of its last line is transferred, so a
-   discard on that line or earlier drops the whole band. */
 static void band_done(hbd_ref_t *r, int band, uint64_t cycle) {
-  ctx_t *c = &r->fctx;
-
-  if (r->bands == 0) {
-    c->hist_reset |= r->carry_hist;
-    c->clr_persist |= r->carry_clr;
-    r->carry_hist = 0;
-    r->carry_clr = 0;
-  }
-  r->bands++;
-  for (int col = 0; col < c->tiles_x; col++) {
-    int idx = band * c->tiles_x + col;
-    tile_t *t = &r->tile[idx];
-
-    hbd_ref_features(&r->mom[idx], c->hist_reset ? NULL : &r->hist[idx], c->tile_log2, t->feat,
-                     &t->fflags, t->dbl);
-    t->has_dbl = 1;
-    ref_score_tile(r, c, t, idx);
-    if (c->rmode == 2) ref_tile_record(r, c, t, idx, cycle + r->latency);
-  }
+  for (int col = 0; col < r->fctx.tiles_x; col++)
+    tile_done(r, band * r->fctx.tiles_x + col, cycle + r->latency);
 }
 
 /* PIXEL BEATS */
@@ -537,7 +569,8 @@ static void open_frame(hbd_ref_t *r, uint64_t cycle) {
   }
   memset(r->mom, 0, sizeof(r->mom));
   memset(r->tile, 0, sizeof(r->tile));
-  r->bands = 0;
+  r->scored = 0;
+  r->hist_new = 0;
   r->beat = 0;
   r->line = 0;
   r->ing = ING_OPEN;
@@ -598,7 +631,7 @@ void hbd_ref_beat(hbd_ref_t *r, uint64_t cycle, uint64_t tdata, int tuser, int t
   resolve_load_cmd(r, cycle, 0);
 
   if (tuser) {
-    if (r->ing == ING_OPEN) frame_discard(r, K_MISSING);
+    if (r->ing == ING_OPEN) frame_discard(r, K_MISSING, cycle);
     if (r->inj != INJ_IDLE) {
       r->frame_num++;
       ref_count(r, K_INJ_DROP);
@@ -621,21 +654,18 @@ void hbd_ref_beat(hbd_ref_t *r, uint64_t cycle, uint64_t tdata, int tuser, int t
 
   {
     int last_beat = (int)(r->fctx.set[C_FRAME_W] / 4) - 1;
-    int y0 = (int)r->fctx.set[C_GRID_Y0];
-    int t = r->fctx.tile_log2;
 
     if (tlast && r->beat < last_beat) {
-      frame_discard(r, K_SHORT);
+      frame_discard(r, K_SHORT, cycle);
     } else if (r->beat == last_beat && !tlast) {
-      frame_discard(r, K_LONG);
+      frame_discard(r, K_LONG, cycle);
     } else {
       pixels(r, tdata);
       if (r->beat < last_beat) {
         r->beat++;
       } else {
-        int rel = r->line - y0 + 1;
-        if (rel > 0 && (rel & ((1 << t) - 1)) == 0 && (rel >> t) <= r->fctx.tiles_y)
-          band_done(r, (rel >> t) - 1, cycle);
+        int band = closing_band(r);
+        if (band >= 0) band_done(r, band, cycle);
         if (r->line == (int)r->fctx.set[C_FRAME_H] - 1) {
           frame_accept(r, cycle);
         } else {
@@ -713,7 +743,10 @@ static void ctrl_write(hbd_ref_t *r, uint64_t cycle, uint32_t v) {
       r->inj_status = 0;   /* count and ERR restart with each accepted request */
     }
   }
-  if (v & HBD_BIT(HBD_CTRL_HIST_CLR)) r->hist_pend = 1;
+  if (v & HBD_BIT(HBD_CTRL_HIST_CLR)) {
+    r->hist_pend = 1;
+    r->hist_new = 1;
+  }
   if (v & HBD_BIT(HBD_CTRL_CNT_CLR)) {
     memset(r->cnt, 0, sizeof(r->cnt));
     r->cnt[K_REC_MADE] = (uint32_t)r->inflight;

@@ -61,6 +61,7 @@ int hbd_ref_image_causes(const uint8_t *img, size_t len, int trees, int depth) {
 int hbd_ref_image_check(const uint8_t *img, size_t len, int trees, int depth) {
   int causes = hbd_ref_image_causes(img, len, trees, depth);
 
+  if (causes & (1 << 4)) return 4;
   for (int c = 1; c <= 5; c++)
     if (causes & (1 << c)) return c;
   return 0;

@@ -115,6 +115,7 @@ struct hbd_ref {
   uint32_t cnt[K_COUNTERS];
   uint32_t cnt_mask[K_COUNTERS];
   int apply_pend, swap_pend, hist_pend;
+  int hist_new;        /* history reset requested after the open frame's start */
 
   /* timestamp: the counter holds ts_base in the cycle after edge ts_edge */
   int ts_known;
@@ -140,7 +141,7 @@ struct hbd_ref {
   ctx_t fctx;
   hbd_ref_moments_t mom[64];
   tile_t tile[64];
-  int bands;
+  int scored;          /* tiles of the frame in progress scored so far */
   int carry_hist, carry_clr;
   int clr_next_pixel;
 

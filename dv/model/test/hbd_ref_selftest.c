@@ -229,8 +229,23 @@ static void test_ensemble(void) {
   CHECK_EQ(size, 16 * (4 + 7 + 1));
   CHECK_EQ(hbd_ref_image_bytes(256, 6), 130128);
   CHECK_EQ(hbd_ref_image_check(img, size, TREES, DEPTH), 0);
-  CHECK_EQ(hbd_ref_image_check(img, size, TREES, 3), 2);
+  /* a depth-3 build expects a longer image, and the length comes first */
+  CHECK_EQ(hbd_ref_image_check(img, size, TREES, 3), 4);
   CHECK_EQ(hbd_ref_image_check(img, size - 16, TREES, DEPTH), 4);
+
+  /* check order: length, then 1, 2, 3, then the CRC */
+  wr32(img + 12, 3);
+  CHECK_EQ(hbd_ref_image_check(img, size, TREES, DEPTH), 2);
+  CHECK_EQ(hbd_ref_image_check(img, size - 16, TREES, DEPTH), 4);
+  img[0] ^= 1;
+  CHECK_EQ(hbd_ref_image_check(img, size, TREES, DEPTH), 1);
+  img[0] ^= 1;
+  wr32(img + 12, DEPTH);
+  wr32(img + 16, 0);
+  img[70] ^= 1;
+  CHECK_EQ(hbd_ref_image_check(img, size, TREES, DEPTH), 3);
+  wr32(img + 16, 3);
+  img[70] ^= 1;
   img[70] ^= 1;
   CHECK_EQ(hbd_ref_image_check(img, size, TREES, DEPTH), 5);
   img[70] ^= 1;
@@ -686,6 +701,238 @@ static void test_pixel(void) {
   hbd_ref_free(r);
 }
 
+/* DISCARDS ON A BAND'S LAST LINE, HISTORY RESET TIMING, PERSISTENCE CLEAR */
+static uint32_t rw[40][64];
+static int rn;
+
+/* Let the records made so far out, one 64-cycle line of time at a step. */
+static void settle(hbd_ref_t *r, int steps) {
+  for (int i = 0; i < steps; i++) {
+    cyc += 64;
+    rn += drain_all(r, rw + rn, 40 - rn);
+  }
+}
+
+/* Beats of a 256 x 256 frame with every pixel at value, from (line, beat),
+   one a cycle. The beat at (stop_line, stop_beat) gets tuser and tlast as
+   given and ends the run; with stop_line < 0 the frame runs to its end. */
+static uint64_t run_beats(hbd_ref_t *r, uint16_t value, int line, int beat, int stop_line,
+                          int stop_beat, int tuser, int tlast) {
+  uint64_t d = 0x0001000100010001ull * value;
+
+  for (int y = line; y < 256; y++) {
+    for (int b = y == line ? beat : 0; b < 64; b++) {
+      ++cyc;
+      if (y == stop_line && b == stop_beat) {
+        hbd_ref_beat(r, cyc, d, tuser, tlast);
+        return cyc;
+      }
+      hbd_ref_beat(r, cyc, d, y == 0 && b == 0, b == 63);
+    }
+    rn += drain_all(r, rw + rn, 40 - rn);
+  }
+  return cyc;
+}
+
+static int tile_of(int i) { return (int)(rw[i][0] >> 16 & 0x3F); }
+static int type_of(int i) { return (int)(rw[i][0] & 0xFF); }
+static int flag_of(int i, int bit) { return (int)(rw[i][0] >> (8 + bit) & 1); }
+
+static void test_rules(void) {
+  hbd_ref_t *r = hbd_ref_new(16, 512, 4, TREES, DEPTH);
+  static uint8_t img[4096];
+  size_t size = build_image(img);
+  int32_t zero[32] = {0};
+  hbd_ref_decision_t d;
+  uint32_t v, m;
+
+  cyc = 0;
+  hbd_ref_mem_write(r, 0x10000, img, (uint32_t)size);
+  apb(r, HBD_REG_MODEL_ADDR, 0x10000);
+  apb(r, HBD_REG_MODEL_LEN, (uint32_t)size);
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_LOAD));
+  hbd_ref_load_done(r, cyc += 100);
+  CHECK_EQ(reg(r, HBD_REG_LOAD_STATUS), 0);   /* no LIVE bank: bank 0 */
+  apb(r, HBD_REG_RECORD_MODE, 2);
+  apb(r, HBD_REG_RING_SIZE, 256);
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_APPLY) | HBD_BIT(HBD_CTRL_SWAP));
+
+  /* T = 64 and 4 tiles across: a column's segment ends at beat 15, 31, 47, 63.
+     tlast on beat 40 of line 63 keeps tiles 0 and 1. */
+  rn = 0;
+  run_beats(r, 0, 0, 0, 63, 40, 0, 1);
+  settle(r, 10);
+  CHECK_EQ(rn, 2);
+  CHECK(type_of(0) == 1 && tile_of(0) == 0 && type_of(1) == 1 && tile_of(1) == 1,
+        "tiles 0 and 1 of a short last band line");
+  CHECK_EQ(reg(r, HBD_REG_CNT_SHORT), 1);
+
+  /* tlast on beat 15 is the beat that would complete tile 0, so nothing is scored */
+  rn = 0;
+  run_beats(r, 0, 0, 0, 63, 15, 0, 1);
+  settle(r, 10);
+  CHECK_EQ(rn, 0);
+
+  /* tlast on beat 16 follows tile 0's last beat */
+  rn = 0;
+  run_beats(r, 0, 0, 0, 63, 16, 0, 1);
+  settle(r, 10);
+  CHECK(rn == 1 && tile_of(0) == 0, "tile 0 of a line cut at beat 16, %d records", rn);
+
+  /* a long line 127: band 0 and tiles 4 to 6 */
+  rn = 0;
+  run_beats(r, 0, 0, 0, 127, 63, 0, 0);
+  settle(r, 10);
+  CHECK_EQ(rn, 7);
+  CHECK_EQ(tile_of(6), 6);
+  CHECK_EQ(reg(r, HBD_REG_CNT_LONG), 1);
+
+  /* tuser on what would be the last beat: tiles 0 to 14 scored, no frame
+     record, and the beat opens a frame that is then accepted */
+  rn = 0;
+  run_beats(r, 0, 0, 0, 255, 63, 1, 0);
+  settle(r, 10);
+  CHECK_EQ(rn, 15);
+  CHECK(type_of(14) == 1 && tile_of(14) == 14, "last record is tile 14");
+  CHECK_EQ(reg(r, HBD_REG_CNT_MISSING), 1);
+  rn = 0;
+  run_beats(r, 0, 0, 1, -1, 0, 0, 0);
+  settle(r, 10);
+  CHECK_EQ(rn, 17);
+  CHECK(type_of(16) == 2, "frame record");
+  CHECK_EQ(reg(r, HBD_REG_CNT_ACCEPTED), 1);
+  while (hbd_ref_pop_decision(r, &d)) CHECK_EQ(d.frame, 6);
+
+  /* HIST_CLR during a flagged frame: the pending bit survives its last beat
+     and the next frame is flagged again */
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_HIST_CLR));
+  rn = 0;
+  run_beats(r, 1, 0, 0, 100, 0, 0, 0);
+  hbd_ref_apb_write(r, cyc, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_HIST_CLR), 0xF);
+  run_beats(r, 1, 100, 1, -1, 0, 0, 0);
+  settle(r, 10);
+  CHECK(rn == 17 && flag_of(16, 4) == 1, "first flagged frame");
+  CHECK_EQ(reg(r, HBD_REG_STATUS) >> HBD_STAT_HIST_PEND & 1, 1);
+
+  /* the second flagged frame clears it, and a frame one cycle later compares against it */
+  rn = 0;
+  run_beats(r, 1, 0, 0, -1, 0, 0, 0);
+  CHECK_EQ(hbd_ref_reg_expect(r, HBD_REG_STATUS, &v, &m), 0);
+  CHECK_EQ(v >> HBD_STAT_HIST_PEND & 1, 0);
+  run_beats(r, 1, 0, 0, -1, 0, 0, 0);
+  settle(r, 10);
+  CHECK_EQ(rn, 34);
+  CHECK(flag_of(16, 4) == 1 && (rw[16][6] >> 18 & 0x1F) == 0x1F, "second flagged frame");
+  CHECK(flag_of(33, 4) == 0 && (rw[33][6] >> 18 & 0x15) == 0, "next frame reads history");
+  CHECK_EQ(rw[33][16 + 18], 0);   /* same flux, so DLOGFLUX is 0 */
+
+  /* HIST_CLR at the edge of the flagged frame's last beat is a new request */
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_HIST_CLR));
+  rn = 0;
+  run_beats(r, 1, 0, 0, 255, 62, 0, 0);
+  hbd_ref_apb_write(r, cyc + 1, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_HIST_CLR), 0xF);
+  run_beats(r, 1, 255, 63, -1, 0, 0, 0);
+  settle(r, 10);
+  CHECK(rn == 17 && flag_of(16, 4) == 1, "flagged frame");
+  CHECK_EQ(reg(r, HBD_REG_STATUS) >> HBD_STAT_HIST_PEND & 1, 1);
+  rn = 0;
+  run_beats(r, 1, 0, 0, -1, 0, 0, 0);
+  settle(r, 10);
+  CHECK(rn == 17 && flag_of(16, 4) == 1, "next frame flagged again");
+  CHECK_EQ(reg(r, HBD_REG_STATUS) >> HBD_STAT_HIST_PEND & 1, 0);
+  while (hbd_ref_pop_decision(r, &d)) {
+  }
+
+  /* The clear-persistence flag of the first pixel frame after injection acts
+     at its first tile although the frame is discarded. With CLASS_THR0 = 0
+     every frame here hits (class 0 scores 110 on zero pixels, 111 on the zero
+     vector), k = n = 2. */
+  apb(r, HBD_REG_CLASS_THR0, 0);
+  apb(r, HBD_REG_PERSIST, 2u | 2u << 8);
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_APPLY));
+  rn = 0;
+  run_beats(r, 0, 0, 0, -1, 0, 0, 0);
+  settle(r, 10);
+  CHECK(hbd_ref_pop_decision(r, &d) && d.hit && d.phist == 1 && !d.trigger, "first hit");
+  vector(r, 0x20000, zero);
+  apb(r, HBD_REG_INJ_ADDR, 0x20000);
+  apb(r, HBD_REG_INJ_FRAMES, 1);
+  apb(r, HBD_REG_INJ_TILES, 1);
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_INJECT));
+  CHECK(hbd_ref_pop_decision(r, &d) && d.injected && d.hit && d.phist == 1 && d.clr_persist,
+        "injected frame starts a new window");
+  hbd_ref_inject_done(r, cyc += 10);
+  settle(r, 4);
+  rn = 0;
+  run_beats(r, 0, 0, 0, 70, 5, 0, 1);
+  settle(r, 10);
+  CHECK(rn == 4 && flag_of(0, 5) == 1, "discarded frame keeps band 0 with the clear flag");
+  CHECK(!hbd_ref_pop_decision(r, &d), "discarded frame is not decided");
+  rn = 0;
+  run_beats(r, 0, 0, 0, -1, 0, 0, 0);
+  settle(r, 10);
+  CHECK(hbd_ref_pop_decision(r, &d) && d.hit && !d.clr_persist, "next pixel frame");
+  CHECK_EQ(d.phist, 1);
+  CHECK_EQ(d.trigger, 0);
+  CHECK_EQ(reg(r, HBD_REG_CNT_REC_OVERFLOW), 0);
+  CHECK_EQ(hbd_ref_warnings(r), 0);
+  hbd_ref_free(r);
+}
+
+/* LOAD CAUSE ORDER */
+static void test_load_order(void) {
+  hbd_ref_t *r = hbd_ref_new(16, 512, 4, TREES, DEPTH);
+  static uint8_t img[4096];
+  size_t size = build_image(img);
+  const uint32_t base = 0x10000;
+
+  cyc = 0;
+  apb(r, HBD_REG_MODEL_ADDR, base);
+  apb(r, HBD_REG_MODEL_LEN, (uint32_t)size);
+
+  /* bad magic and a read error on header beat 2: the read error */
+  img[0] ^= 1;
+  hbd_ref_mem_write(r, base, img, (uint32_t)size);
+  hbd_ref_mem_error(r, base + 32, 16, 1);
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_LOAD));
+  hbd_ref_load_done(r, cyc += 100);
+  CHECK_EQ(reg(r, HBD_REG_LOAD_STATUS), 6);
+  CHECK_EQ(hbd_ref_load_causes(r), 1 << 6);
+
+  /* bad magic and a read error on a body beat: the header check */
+  hbd_ref_mem_error(r, base + 32, 16, 0);
+  hbd_ref_mem_error(r, base + 80, 16, 1);
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_LOAD));
+  hbd_ref_load_done(r, cyc += 100);
+  CHECK_EQ(reg(r, HBD_REG_LOAD_STATUS), 1);
+
+  /* a good header, a bad CRC and a read error on a body beat: the read error */
+  img[0] ^= 1;
+  img[100] ^= 4;
+  hbd_ref_mem_write(r, base, img, (uint32_t)size);
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_LOAD));
+  hbd_ref_load_done(r, cyc += 100);
+  CHECK_EQ(reg(r, HBD_REG_LOAD_STATUS), 6);
+
+  /* a wrong length comes before everything, even a header read error */
+  hbd_ref_mem_error(r, base, 16, 1);
+  apb(r, HBD_REG_MODEL_LEN, (uint32_t)size + 16);
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_LOAD));
+  hbd_ref_load_done(r, cyc += 100);
+  CHECK_EQ(reg(r, HBD_REG_LOAD_STATUS), 4);
+
+  /* with no error marks, the bad CRC */
+  hbd_ref_mem_error(r, base, 16, 0);
+  hbd_ref_mem_error(r, base + 80, 16, 0);
+  apb(r, HBD_REG_MODEL_LEN, (uint32_t)size);
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_LOAD));
+  hbd_ref_load_done(r, cyc += 100);
+  CHECK_EQ(reg(r, HBD_REG_LOAD_STATUS), 5);
+  CHECK_EQ(reg(r, HBD_REG_CNT_LOADS_ERR), 5);
+  CHECK_EQ(hbd_ref_warnings(r), 0);
+  hbd_ref_free(r);
+}
+
 int main(void) {
   test_moments();
   test_features();
@@ -693,6 +940,8 @@ int main(void) {
   test_block();
   test_ring();
   test_pixel();
+  test_rules();
+  test_load_order();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
