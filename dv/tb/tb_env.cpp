@@ -688,7 +688,7 @@ struct Written {
 std::deque<Written> deferred;
 const uint64_t kDeferMax = 20000;
 
-void record_check(const Written &d, uint64_t n) {
+void record_check(const Written &d) {
   const Response &r = d.r;
   Record rec;
   for (int i = 0; i < 64; i++) rec.w[i] = word_of(&r.bytes[4 * i]);
@@ -722,7 +722,6 @@ void record_check(const Written &d, uint64_t n) {
     info("record type %u frame %u tile %u flags 0x%02x slot %u resp %d, written at edge %llu",
          rec.w[0] & 0xFF, rec.w[1], (rec.w[0] >> 16) & 0x3F, (rec.w[0] >> 8) & 0xFF, rec.slot,
          r.resp, (unsigned long long)d.edge);
-  (void)n;
   if (rec.okay && ring_size) ring_wr_checked = (rec.slot + 1) % ring_size;
   for (auto &h : record_hooks) h(rec);
 }
@@ -731,7 +730,7 @@ void records_due(uint64_t n) {
   while (!deferred.empty()) {
     hbd_ref_advance(ref, n);
     if (hbd_ref_rec_pending(ref) > 0) {
-      record_check(deferred.front(), n);
+      record_check(deferred.front());
       deferred.pop_front();
     } else if (n - deferred.front().edge > kDeferMax) {
       const Written &d = deferred.front();

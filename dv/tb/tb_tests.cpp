@@ -274,7 +274,6 @@ void start_case(const Case &c, const Ensemble &e, uint32_t image, const SetOpts 
   wr(HBD_REG_CTRL, HBD_BIT(HBD_CTRL_APPLY) | HBD_BIT(HBD_CTRL_SWAP) | HBD_BIT(HBD_CTRL_HIST_CLR));
 }
 
-uint32_t word32(const Record &r, int i) { return r.w[i]; }
 int rec_type(const Record &r) { return (int)(r.w[0] & 0xFF); }
 int rec_tile(const Record &r) { return (int)((r.w[0] >> 16) & 0x3F); }
 uint32_t rec_flags(const Record &r) { return (r.w[0] >> 8) & 0xFF; }
@@ -600,7 +599,7 @@ void test_review_empty() {
   bring_up();
   start_case(c, e, kImageA);
   send_frame(c.frames[0], traffic());
-  int t_empty = send_frame(c.frames[empty], traffic());
+  send_frame(c.frames[empty], traffic());
   int t_after = send_frame(c.frames[1], traffic());
   int t2 = send_frame(c.frames[2], traffic());
 
@@ -623,7 +622,6 @@ void test_review_empty() {
             "tile bright after empty: temporal flags 0x%08x", fflags);
     }
   });
-  (void)t_empty;
 
   SetOpts q;
   q.bright_thr = 0xFFFF;
@@ -677,7 +675,7 @@ void test_review_inject() {
   wait(build.latency + 300);
 
   int f2 = send_frame(c.frames[1], back_to_back(1));
-  int f3 = send_frame(c.frames[2], back_to_back(1));
+  send_frame(c.frames[2], back_to_back(1));
   int f4 = send_frame(c.frames[3], back_to_back(1));
   wait_started(f2);
   wait(4000);
@@ -685,7 +683,6 @@ void test_review_inject() {
   wait_inject();
   check(frame_number(f4) == 0,
         "the injection ended after the next pixel frame started, so its end was not seen in time");
-  (void)f3;
   wait_stream();
   wait(build.latency + 300);
 
