@@ -37,12 +37,24 @@ def frame_features(case, frames):
             np.stack([o[2] for o in out]))
 
 
-def make_ensemble(case, feat, dbl, rng):
+def training_features(case):
+    """Features of scene frames drawn with another seed, as a ground team trains on other data."""
+    train = dict(case, seed=case.get("train_seed", case["seed"] + 1000),
+                 frames=case.get("train_frames", case["frames"]))
+    return frame_features(train, hbd_frames.scene_frames(train))[0].reshape(-1, 32)
+
+
+def make_ensemble(case, feat, dbl, rng, thresholds=None):
     b, p = case["build"], case["ensemble"]
     flat = feat.reshape(-1, 32)
     kind = p["kind"]
     if kind == "random":
-        e = hbd_ensemble.random_ensemble(b["trees"], b["depth"], flat, p, rng)
+        source = flat
+        if (thresholds or p.get("thresholds", "same")) == "train":
+            source = training_features(case)
+        e = hbd_ensemble.random_ensemble(b["trees"], b["depth"], source, p, rng)
+        exact = hbd_ensemble.score_exact(e, source)
+        return hbd_ensemble.set_class_thresholds(e, exact, p.get("hit_share", 0.1))
     elif kind == "stump":
         e = hbd_ensemble.stump(b["trees"], b["depth"], p["slot"], p["threshold"], p.get("value", 1000))
     elif kind == "on_threshold":
@@ -81,6 +93,24 @@ def check_directed(case, feat, flags, checks):
             var = Fraction(size * size - 1, 12 * size * size) * (1 << 22)
             checks.check(f[t, 3] == f[t, 4] == round(var) and f[t, 5] == 0, "flat tile variances")
             checks.check(f[t, 6] == 0 and fl[t] >> 6 & 1 == 0, "flat tile ELONG_A is 0 and computed")
+
+
+def agreement(case, e, source, exact, on_dbl, diverge, checks):
+    """Print the exact-against-double decision agreement and every disagreement."""
+    if source == "case":
+        source = case["ensemble"].get("thresholds", "same") if case["ensemble"]["kind"] == "random" else "directed"
+    cls_x, _, hit_x = hbd_onnx.winners(exact, e["class_thr"], e["classes"])
+    cls_d, _, hit_d = hbd_onnx.winners(on_dbl, e["class_thr"], e["classes"])
+    differ = np.nonzero((cls_x != cls_d) | (hit_x != hit_d))[0]
+    checks.check(all(diverge[i] <= 1.0 for i in differ),
+                 f"every disagreement has a feature within 1 LSB, thresholds from {source} frames")
+    for i in differ:
+        print(f"disagreement tile-frame {i}, thresholds from {source} frames: class {cls_x[i]}/{cls_d[i]} "
+              f"hit {hit_x[i]}/{hit_d[i]} nearest threshold {diverge[i]:.6f} LSB")
+    n = len(cls_x)
+    print(f"FIGURE {case['name']} decision agreement, thresholds from {source} frames: "
+          f"{n - len(differ)} of {n} tile-frames ({100.0 * (n - len(differ)) / n:.3f} %)")
+    return differ, hit_x
 
 
 def run(case_path, out):
@@ -129,13 +159,21 @@ def run(case_path, out):
         checks.check(np.array_equal(exact[v], e["base"]), "feature on its threshold goes left")
 
     # decision agreement, exact against double, per tile-frame
-    cls_x, _, hit_x = hbd_onnx.winners(exact, e["class_thr"], e["classes"])
-    cls_d, _, hit_d = hbd_onnx.winners(on_dbl, e["class_thr"], e["classes"])
-    differ = np.nonzero((cls_x != cls_d) | (hit_x != hit_d))[0]
-    checks.check(all(diverge[i] <= 1.0 for i in differ), "every disagreement has a feature within 1 LSB")
-    for i in differ:
-        print(f"disagreement tile-frame {i}: class {cls_x[i]}/{cls_d[i]} hit {hit_x[i]}/{hit_d[i]} "
-              f"nearest threshold {diverge[i]:.6f} LSB")
+    differ, hit_x = agreement(case, e, "case", exact, on_dbl, diverge, checks)
+
+    # A random ensemble is also drawn with thresholds from training frames of
+    # another seed, and both figures are printed. Thresholds drawn from the
+    # scored frames themselves sit on feature values far more often.
+    p = case["ensemble"]
+    if p["kind"] == "random":
+        other = "train" if p.get("thresholds", "same") == "same" else "same"
+        e2 = make_ensemble(case, feat, dbl, np.random.default_rng(case["seed"] + 2), other)
+        img2 = hbd_image.build(e2)
+        exact2, _, diverge2 = hbd_refc.score(img2, b["trees"], b["depth"], flat, flat_dbl)
+        on_dbl2 = hbd_onnx.Scorer(e2).scores(flat_dbl)
+        checks.check(np.array_equal(hbd_ensemble.score_exact(e2, flat), exact2),
+                     f"NumPy walk equals C exact scores, thresholds from {other} frames")
+        agreement(case, e2, other, exact2, on_dbl2, diverge2, checks)
 
     inj = case.get("inject")
     if inj:
