@@ -323,7 +323,9 @@ void hbd_ref_load_done(hbd_ref_t *r, uint64_t cycle) {
     hbd_ref_ens_release(&b->ens);
     b->has_model = 0;
     b->faults = 0;
-    if (r->load_armed && r->load_fault_word < body) r->ecc_inj_mask &= ~(1u << HBD_ECC_INJ_ARM);
+    /* A length refused at the command writes no word, so ARM stays set. */
+    if (r->load_armed && r->load_fault_word < body && r->load_cause != 4)
+      r->ecc_inj_mask &= ~(1u << HBD_ECC_INJ_ARM);
     ref_count(r, K_LOADS_ERR);
     ref_irq(r, HBD_IRQ_LOAD_ERR);
   }

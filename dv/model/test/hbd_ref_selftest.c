@@ -917,9 +917,16 @@ static void test_load_order(void) {
   /* a wrong length comes before everything, even a header read error */
   hbd_ref_mem_error(r, base, 16, 1);
   apb(r, HBD_REG_MODEL_LEN, (uint32_t)size + 16);
+  apb(r, HBD_REG_ECC_INJ, 1u | HBD_BIT(HBD_ECC_INJ_ARM));
   apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_LOAD));
   hbd_ref_load_done(r, cyc += 100);
   CHECK_EQ(reg(r, HBD_REG_LOAD_STATUS), 4);
+  {
+    uint32_t v, m;   /* no word was written, so the fault stays armed */
+    hbd_ref_reg_expect(r, HBD_REG_ECC_INJ, &v, &m);
+    CHECK(m == 0xFFFFFFFFu && v == (1u | HBD_BIT(HBD_ECC_INJ_ARM)), "ECC_INJ 0x%x mask 0x%x", v, m);
+  }
+  apb(r, HBD_REG_ECC_INJ, 0);
 
   /* with no error marks, the bad CRC */
   hbd_ref_mem_error(r, base, 16, 0);
