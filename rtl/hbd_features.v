@@ -15,8 +15,7 @@ module hbd_features #(
     ft_valid,
     ft_kind,
     ft_tile,
-    ft_data,
-    hist_reset_done
+    ft_data
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -64,8 +63,6 @@ module hbd_features #(
   output [1:0] ft_kind;
   output [TILE_IDX_W-1:0] ft_tile;
   output [FTOK_W-1:0] ft_data;
-
-  output hist_reset_done;
 
   generate
     if (FEAT_LAT > LAT_FEAT || H_WR < T_LADD + 1 || H_WR > T_TOK + II - 1 ||
@@ -150,29 +147,28 @@ module hbd_features #(
       .PREV_AT (H_PREV),
       .MIN_AT  (H_MIN)
   ) u_history (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .tok_valid      (mom_valid),
-      .tok_kind       (mom_kind),
-      .tok_tile       (mom_tile),
-      .tok_hist_reset (mom_data[CTX_HIST_RESET]),
-      .tok_accepted   (mom_data[EOF_ACCEPTED]),
-      .wr_valid       (age[H_WR]),
-      .wr_n           (tok_na),
-      .wr_m10         (tok_set_a[SET_M10_LSB+:M10_W]),
-      .wr_m01         (tok_set_a[SET_M01_LSB+:M10_W]),
-      .wr_peak        (tok_peak),
-      .wr_log         (log_a),
-      .hist_none      (hist_none),
-      .prev_n         (prev_n),
-      .prev_m10       (prev_m10),
-      .prev_m01       (prev_m01),
-      .prev_peak      (prev_peak),
-      .prev_log       (prev_log),
-      .prev_empty     (prev_empty),
-      .min_valid      (min_valid),
-      .min_log        (min_log),
-      .hist_reset_done(hist_reset_done)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tok_valid     (mom_valid),
+      .tok_kind      (mom_kind),
+      .tok_tile      (mom_tile),
+      .tok_hist_reset(mom_data[CTX_HIST_RESET]),
+      .tok_accepted  (mom_data[EOF_ACCEPTED]),
+      .wr_valid      (age[H_WR]),
+      .wr_n          (tok_na),
+      .wr_m10        (tok_set_a[SET_M10_LSB+:M10_W]),
+      .wr_m01        (tok_set_a[SET_M01_LSB+:M10_W]),
+      .wr_peak       (tok_peak),
+      .wr_log        (log_a),
+      .hist_none     (hist_none),
+      .prev_n        (prev_n),
+      .prev_m10      (prev_m10),
+      .prev_m01      (prev_m01),
+      .prev_peak     (prev_peak),
+      .prev_log      (prev_log),
+      .prev_empty    (prev_empty),
+      .min_valid     (min_valid),
+      .min_log       (min_log)
   );
 
   // DIVISION FEATURES

@@ -29,8 +29,7 @@ module hbd_history #(
     prev_log,
     prev_empty,
     min_valid,
-    min_log,
-    hist_reset_done
+    min_log
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -89,8 +88,6 @@ module hbd_history #(
   output min_valid;
   output [LOG_W-1:0] min_log;
 
-  output hist_reset_done;
-
   generate
     if (PREV_AT != PREV_STRUCT || MIN_AT != MIN_STRUCT) begin : g_timing_check
       hbd_history_offsets_differ_from_structure u_timing_check ();
@@ -108,7 +105,6 @@ module hbd_history #(
   reg [HSLOT_W-1:0] hist_newest_q;
   reg [COUNT_W-1:0] hist_count_q;
   reg hist_frame_reset_q;
-  reg hist_reset_done_q;
 
   wire hist_wrap = (hist_newest_q == SLOT_LAST);
   wire [HSLOT_W-1:0] hist_spare = hist_wrap ? {HSLOT_W{1'b0}} : hist_newest_q + 1'b1;
@@ -119,7 +115,6 @@ module hbd_history #(
       hist_newest_q      <= SLOT_LAST;
       hist_count_q       <= {COUNT_W{1'b0}};
       hist_frame_reset_q <= 1'b0;
-      hist_reset_done_q  <= 1'b0;
     end else begin
       if (sof_in) begin
         hist_frame_reset_q <= tok_hist_reset;
@@ -133,8 +128,6 @@ module hbd_history #(
           hist_count_q <= hist_count_q + 1'b1;
         end
       end
-
-      hist_reset_done_q <= hist_commit && hist_frame_reset_q;
     end
   end
 
@@ -263,15 +256,14 @@ module hbd_history #(
   end
 
   // OUTPUTS
-  assign hist_none       = view_none_q;
-  assign prev_n          = prev_n_q;
-  assign prev_m10        = prev_m10_q;
-  assign prev_m01        = prev_m01_q;
-  assign prev_peak       = prev_peak_q;
-  assign prev_log        = prev_log_q;
-  assign prev_empty      = prev_empty_q;
-  assign min_valid       = min_valid_q;
-  assign min_log         = min_log_q;
-  assign hist_reset_done = hist_reset_done_q;
+  assign hist_none  = view_none_q;
+  assign prev_n     = prev_n_q;
+  assign prev_m10   = prev_m10_q;
+  assign prev_m01   = prev_m01_q;
+  assign prev_peak  = prev_peak_q;
+  assign prev_log   = prev_log_q;
+  assign prev_empty = prev_empty_q;
+  assign min_valid  = min_valid_q;
+  assign min_log    = min_log_q;
 
 endmodule

@@ -28,7 +28,6 @@ module hbd_ingress #(
     reg_ctx,
     reg_apply_geom,
     reg_hist_clr,
-    hist_reset_done,
     reg_inj_cmd,
     inj_active,
     inj_exit,
@@ -101,7 +100,6 @@ module hbd_ingress #(
   input [CTX_W-1:0] reg_ctx;
   input reg_apply_geom;
   input reg_hist_clr;
-  input hist_reset_done;
   input reg_inj_cmd;
   input inj_active;
   input inj_exit;
@@ -269,21 +267,38 @@ module hbd_ingress #(
   // History reset and clear persistence are sampled in the request cycle, so
   // a clear written after the tuser edge leaves the frame in progress alone.
   // An apply that changes the grid is only known with the context.
-  reg hist_pend_q;
-  reg cp_pend_q;
+  reg  hist_pend_q;  // STATUS.HIST_PEND
+  reg  hist_frame_q;  // open pixel frame is flagged
+  reg  hist_again_q;  // HIST_CLR since the open frame was sampled
+  reg  cp_pend_q;
+
+  wire hist_sample = hist_pend_q || reg_hist_clr;
+
+  // An accepted flagged frame clears the pending bit at its last beat. A
+  // grid-changing apply arrives two cycles after its own request, when a
+  // one-beat frame can already have been followed by the next one, so an
+  // apply of our own flags whatever pixel frame is open. An apply with an
+  // injected frame's context counts as a request after the open frame.
+  wire hist_own_apply = reg_apply_geom && ctx_take;
+  wire hist_other_apply = reg_apply_geom && !ctx_take;
+  wire hist_done = chk_frame_end && hist_frame_q && !hist_again_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hist_pend_q   <= 1'b0;
+      hist_frame_q  <= 1'b0;
+      hist_again_q  <= 1'b0;
       cp_pend_q     <= 1'b0;
       sof_pipe      <= 2'b00;
       sof_hist_pipe <= 2'b00;
       sof_cp_pipe   <= 2'b00;
     end else begin
-      hist_pend_q   <= reg_apply_geom || reg_hist_clr || (hist_pend_q && !hist_reset_done);
+      hist_pend_q   <= reg_apply_geom || reg_hist_clr || (hist_pend_q && !hist_done);
+      hist_frame_q  <= (chk_start ? hist_sample : hist_frame_q) || hist_own_apply;
+      hist_again_q  <= !chk_start && (hist_again_q || reg_hist_clr || hist_other_apply);
       cp_pend_q     <= (cp_pend_q || inj_exit) && !chk_start;
       sof_pipe      <= {sof_pipe[0], chk_start};
-      sof_hist_pipe <= {sof_hist_pipe[0], hist_pend_q || reg_hist_clr};
+      sof_hist_pipe <= {sof_hist_pipe[0], hist_sample};
       sof_cp_pipe   <= {sof_cp_pipe[0], cp_pend_q || inj_exit};
     end
   end

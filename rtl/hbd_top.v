@@ -135,7 +135,6 @@ module hbd_top #(
   wire ing_last_beat;
   wire ing_in_frame;
   wire ing_hist_pend;
-  wire hist_reset_done;
 
   wire mom_valid;
   wire [1:0] mom_kind;
@@ -394,7 +393,6 @@ module hbd_top #(
       .reg_ctx(reg_ctx),
       .reg_apply_geom(reg_apply_geom),
       .reg_hist_clr(reg_hist_clr),
-      .hist_reset_done(hist_reset_done),
       .reg_inj_cmd(reg_inj_cmd),
       .inj_active(inj_active),
       .inj_exit(inj_exit),
@@ -453,8 +451,7 @@ module hbd_top #(
       .ft_valid(ft_valid),
       .ft_kind(ft_kind),
       .ft_tile(ft_tile),
-      .ft_data(ft_data),
-      .hist_reset_done(hist_reset_done)
+      .ft_data(ft_data)
   );
 
   // INJECTION

@@ -10,7 +10,6 @@ module hbd_history_checker #(
     input [COUNT_W-1:0] count,
     input               frame_reset,
     input               commit,
-    input               hist_reset_done,
     input               rd_en,
     input               wr_valid,
     input [HSLOT_W-1:0] wr_slot,
@@ -56,16 +55,6 @@ module hbd_history_checker #(
     if (failures <= REPORTED) $error("hbd_history: wrong ring update at a frame end");
   end
 
-  a_reset_done :
-  assert property (@(posedge clk) disable iff (!rst_n) hist_reset_done == $past(
-      commit && frame_reset
-  ))
-  else begin
-    failures++;
-    if (failures <= REPORTED)
-      $error("hbd_history: hist_reset_done without a flagged accepted frame end");
-  end
-
   // MEMORY
   // A tile writes the spare slot, or the newest one once its own frame end
   // has moved the ring, and never a slot of an older kept frame.
@@ -104,7 +93,6 @@ bind hbd_history hbd_history_checker #(
     .count          (hist_count_q),
     .frame_reset    (hist_frame_reset_q),
     .commit         (hist_commit),
-    .hist_reset_done(hist_reset_done),
     .rd_en          (rd_en),
     .wr_valid       (wr_valid),
     .wr_slot        (view_wr_slot_q),

@@ -25,6 +25,9 @@ module hbd_ingress_checker #(
     ev_long,
     ev_missing,
     ev_stray,
+    reg_apply_geom,
+    reg_hist_clr,
+    ing_hist_pend,
     chk_frame_end
 );
 
@@ -55,6 +58,9 @@ module hbd_ingress_checker #(
   input ev_long;
   input ev_missing;
   input ev_stray;
+  input reg_apply_geom;
+  input reg_hist_clr;
+  input ing_hist_pend;
   input chk_frame_end;  // internal, an accepted last beat in S0
 
   // $past reaches back before reset release only after a few cycles
@@ -143,6 +149,19 @@ module hbd_ingress_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ing_beat_valid |-> !(ing_beat[ING_ACCEPT] && ing_beat[ING_DISCARD]));
 
+  // HISTORY RESET PENDING
+  a_hist_pend_set :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      $past(reg_apply_geom || reg_hist_clr) |-> ing_hist_pend);
+
+  a_hist_pend_rise :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      $rose(ing_hist_pend) |-> $past(reg_apply_geom || reg_hist_clr));
+
+  a_hist_pend_fall :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      $fell(ing_hist_pend) |-> $past(chk_frame_end));
+
 endmodule
 
 bind hbd_ingress hbd_ingress_checker #(
@@ -172,5 +191,8 @@ bind hbd_ingress hbd_ingress_checker #(
     .ev_long       (ev_long),
     .ev_missing    (ev_missing),
     .ev_stray      (ev_stray),
+    .reg_apply_geom(reg_apply_geom),
+    .reg_hist_clr  (reg_hist_clr),
+    .ing_hist_pend (ing_hist_pend),
     .chk_frame_end (chk_frame_end)
 );

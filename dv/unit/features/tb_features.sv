@@ -69,7 +69,6 @@ module tb_features #(
   logic [1:0] ft_kind;
   logic [TILE_IDX_W-1:0] ft_tile;
   logic [FTOK_W-1:0] ft_data;
-  logic hist_reset_done;
 
   always #5 clk = ~clk;
 
@@ -82,17 +81,16 @@ module tb_features #(
       .TREES   (TREES),
       .DEPTH   (DEPTH)
   ) u_dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .mom_valid      (mom_valid),
-      .mom_kind       (mom_kind),
-      .mom_tile       (mom_tile),
-      .mom_data       (mom_data),
-      .ft_valid       (ft_valid),
-      .ft_kind        (ft_kind),
-      .ft_tile        (ft_tile),
-      .ft_data        (ft_data),
-      .hist_reset_done(hist_reset_done)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .mom_valid(mom_valid),
+      .mom_kind (mom_kind),
+      .mom_tile (mom_tile),
+      .mom_data (mom_data),
+      .ft_valid (ft_valid),
+      .ft_kind  (ft_kind),
+      .ft_tile  (ft_tile),
+      .ft_data  (ft_data)
   );
 
   // EXPECTED TOKENS
@@ -105,8 +103,6 @@ module tb_features #(
 
   token_t expected[$];
   int latency = -1;
-  bit hrd_expected = 1'b0;
-  bit frame_flagged = 1'b0;
   longint last_tile_cycle = -1000;
   longint ctrl_cycles[2] = '{-100000, -100000};
 
@@ -118,13 +114,6 @@ module tb_features #(
       if (mom_valid) begin
         expected.push_back('{mom_kind, mom_tile, mom_data[CTX_W-1:0], cycle});
       end
-
-      if (hist_reset_done !== hrd_expected) begin
-        tb_fail($sformatf(
-                "hist_reset_done %b at cycle %0d, expected %b", hist_reset_done, cycle, hrd_expected
-                ));
-      end
-      hrd_expected <= mom_valid && mom_kind == TOK_EOF && mom_data[EOF_ACCEPTED] && frame_flagged;
 
       if (ft_valid) begin
         if (expected.size() == 0) begin
@@ -190,7 +179,6 @@ module tb_features #(
     data[CTX_TLOG2_LSB+:TLOG2_W] = TLOG2_W'(tlog2);
     data[CTX_HIST_RESET] = flagged;
     feat_frame(tlog2, int'(flagged));
-    frame_flagged = flagged;
     send_ctrl(TOK_SOF, data);
   endtask
 
@@ -340,7 +328,6 @@ module tb_features #(
     rst_n = 1'b0;
     mom_valid = 1'b0;
     expected.delete();
-    hrd_expected = 1'b0;
     feat_reset();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;

@@ -34,7 +34,7 @@ static struct {
     {"CTX_BANK", 0},       {"CTX_BANK_VALID", 0},  {"EOF_ACCEPTED", 0},
     {"EOF_BANK", 0},       {"EOF_BANK_VALID", 0},  {"EOF_INJECTED", 0},
     {"TOK_TILE", 0},       {"TOK_SOF", 0},         {"TOK_EOF", 0},
-    {"ING_ACCEPT_DLY", 0}, {"LAT_FRONT", 0},
+    {"ING_ACCEPT_DLY", 0}, {"LAT_FRONT", 0},       {"HIST_CLEARS_MIN", 0},
 };
 #define NPARAMS ((int)(sizeof(params) / sizeof(params[0])))
 
@@ -72,6 +72,7 @@ typedef struct {
 
 typedef struct {
   int hist, cp;  // own flags
+  int pend_flag;  // flagged in the sense of the pending rule
   int ctx_seen;
   uint32_t ctx[CTX_WORDS];
   long accept_edge;  // edge that transferred the accepted last beat
@@ -115,6 +116,8 @@ static int last_sof_frame = -1;
 static u128 acc[MAX_TILES][2][6];
 static uint64_t acc_nb[MAX_TILES], acc_ns[MAX_TILES], acc_pk[MAX_TILES];
 static int hist_pend, cp_pend;
+static int hist_req_after;  // a reset request arrived after the open frame's start
+static int accept_now;      // the S0 cycle of an accepted last beat
 static int ctx_wait[MAX_FRAMES];
 static int ctxw_head, ctxw_tail;
 
@@ -126,6 +129,7 @@ static long pend_edge;
 static long cnt_model[6], cnt_dut[6];  // accept short long missing stray inj_drop
 static long frames_accepted, tiles_seen, releases_seen;
 static long pend_mismatch, in_frame_mismatch;
+static long hist_clears;
 static long max_eof_lat = -1, max_tile_lat = -1000000;
 static int last_tile_frame = -1;
 static long last_tile_edge;
@@ -184,6 +188,7 @@ static void start_frame(int hist_now, int exit_now) {
   frame_t *f = &frames[cur_frame];
   memset(f, 0, sizeof *f);
   f->hist = hist_pend || hist_now;
+  f->pend_flag = f->hist;
   f->cp = cp_pend || exit_now;
   f->accept_edge = -1;
   ctx_wait[ctxw_tail++] = cur_frame;
@@ -302,6 +307,7 @@ static void process_beat(long edge, int inj_active, int inj_cmd, int hist_now, i
   if (pend_last) {
     if (line == cur.h - 1) {
       cnt_model[0]++;
+      accept_now = 1;
       end_frame(1, xfer_edge);
       last_beat_q[lb_tail++ % QLEN] = xfer_edge + param("ING_ACCEPT_DLY");
       frames_accepted++;
@@ -456,7 +462,7 @@ static void compare_token(long edge, int kind, int tile, const svBitVecVal *data
 // One rising edge. Inputs and outputs are the values held in the cycle that
 // this edge ends, and the beat is the one this edge transfers.
 void ref_edge(long long edge, svBit xfer, unsigned long long tdata, svBit tuser, svBit tlast,
-              svBit inj_active, svBit inj_cmd, svBit hist_clr, svBit hist_done, svBit inj_exit,
+              svBit inj_active, svBit inj_cmd, svBit hist_clr, svBit inj_exit,
               svBit ctx_valid, svBit apply_geom, const svBitVecVal *ctx, svBit sof_req,
               svBit inj_drop, svBit last_beat, svBit in_frame, svBit dut_hist_pend,
               const svBitVecVal *events, svBit mom_valid, int mom_kind, int mom_tile,
@@ -467,6 +473,7 @@ void ref_edge(long long edge, svBit xfer, unsigned long long tdata, svBit tuser,
   int start, drop;
 
   // S0 cycle of the previous edge's beat
+  accept_now = 0;
   process_beat((long)edge, inj_active, inj_cmd, hist_clr, inj_exit, &start, &drop);
   if (sof_req != start || inj_drop != drop) {
     snprintf(msg, sizeof msg, "sof_req %d inj_drop %d, expected %d %d", sof_req, inj_drop, start,
@@ -483,7 +490,16 @@ void ref_edge(long long edge, svBit xfer, unsigned long long tdata, svBit tuser,
   if (dut_hist_pend != hist_pend) {
     if (pend_mismatch++ < 5) fail((long)edge, "ing_hist_pend");
   }
-  hist_pend = apply_geom || hist_clr || (hist_pend && !hist_done);
+  // The pending bit clears at the accepted last beat of a flagged frame
+  // unless a request came after that frame's start. A request in the same
+  // cycle wins. A clear in the start cycle is the frame's own.
+  int hist_clear = accept_now && frames[cur_frame].pend_flag && !hist_req_after;
+  if (hist_clear && !apply_geom && !hist_clr) hist_clears++;
+  hist_pend = apply_geom || hist_clr || (hist_pend && !hist_clear);
+  if (start)
+    hist_req_after = 0;
+  else
+    hist_req_after |= hist_clr || (apply_geom && !ctx_valid);
   cp_pend = (cp_pend || inj_exit) && !start;
 
   // context for the oldest frame waiting for it
@@ -491,10 +507,15 @@ void ref_edge(long long edge, svBit xfer, unsigned long long tdata, svBit tuser,
     if (ctxw_head == ctxw_tail) {
       fail((long)edge, "context with no frame waiting");
     } else {
-      frame_t *f = &frames[ctx_wait[ctxw_head++]];
+      int g = ctx_wait[ctxw_head++];
+      frame_t *f = &frames[g];
       for (int i = 0; i < CTX_WORDS; i++) f->ctx[i] = ctx[i];
       f->ctx_seen = 1;
       if (apply_geom) f->hist = 1;
+      // the apply was taken at frame g's start, so every frame since then
+      // started while the reset was pending
+      if (apply_geom)
+        for (int i = g; i <= cur_frame; i++) frames[i].pend_flag = 1;
     }
   }
 
@@ -552,11 +573,14 @@ int ref_finish(long long edge, int *n_passed, int *n_failed) {
   check(tok_head == tok_tail && rel_head == rel_tail && lb_head == lb_tail, (long)edge, msg);
   check(in_frame_mismatch == 0, (long)edge, "ing_in_frame in every cycle");
   check(pend_mismatch == 0, (long)edge, "ing_hist_pend in every cycle");
+  snprintf(msg, sizeof msg, "%ld pending history resets cleared by accepted frames, at least %d",
+           hist_clears, param("HIST_CLEARS_MIN"));
+  check(hist_clears >= param("HIST_CLEARS_MIN"), (long)edge, msg);
   snprintf(msg, sizeof msg, "EOF %ld cycles after the last beat, budget %d", max_eof_lat,
            param("LAT_FRONT"));
   check(max_eof_lat >= 0 && max_eof_lat <= param("LAT_FRONT"), (long)edge, msg);
-  printf("frames %d (accepted %ld), tiles %ld, releases %ld\n", nframes, frames_accepted,
-         tiles_seen, releases_seen);
+  printf("frames %d (accepted %ld), tiles %ld, releases %ld, pending resets cleared %ld\n",
+         nframes, frames_accepted, tiles_seen, releases_seen, hist_clears);
   printf("events: accept %ld short %ld long %ld missing %ld stray %ld inj_drop %ld\n",
          cnt_model[0], cnt_model[1], cnt_model[2], cnt_model[3], cnt_model[4], cnt_model[5]);
   printf("latency after the last beat's edge: last tile %ld, EOF %ld cycles\n", max_tile_lat,

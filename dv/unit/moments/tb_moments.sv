@@ -35,7 +35,6 @@ module tb_moments;
     input bit inj_active,
     input bit inj_cmd,
     input bit hist_clr,
-    input bit hist_done,
     input bit inj_exit,
     input bit ctx_valid,
     input bit apply_geom,
@@ -94,7 +93,6 @@ module tb_moments;
   logic [CTX_W-1:0] reg_ctx;
   logic reg_apply_geom;
   logic reg_hist_clr;
-  logic hist_reset_done;
   logic reg_inj_cmd;
   logic inj_active;
   logic inj_exit;
@@ -150,7 +148,6 @@ module tb_moments;
       .reg_ctx        (reg_ctx),
       .reg_apply_geom (reg_apply_geom),
       .reg_hist_clr   (reg_hist_clr),
-      .hist_reset_done(hist_reset_done),
       .reg_inj_cmd    (reg_inj_cmd),
       .inj_active     (inj_active),
       .inj_exit       (inj_exit),
@@ -202,7 +199,7 @@ module tb_moments;
     bit inj_set;  // change inj_active to inj_level with this beat
     bit inj_level;
     bit inj_cmd;  // pulse reg_inj_cmd in the cycle after this beat's edge
-    bit [2:0] pulse;  // {inj_exit, hist_reset_done, reg_hist_clr} after this beat's edge
+    bit [1:0] pulse;  // {inj_exit, reg_hist_clr} after this beat's edge
     int pulse_delay;  // 0 for the cycle after the edge
   } beat_t;
 
@@ -234,7 +231,7 @@ module tb_moments;
     bit inj_set;  // set inj_active to inj_level with the last beat
     bit inj_level;
     bit inj_cmd;  // reg_inj_cmd in the first beat's S0 cycle
-    bit [2:0] pulse;  // sideband pulses with the first beat, as in beat_t
+    bit [1:0] pulse;  // sideband pulses with the first beat, as in beat_t
     int pulse_delay;
   } spec_t;
 
@@ -417,7 +414,7 @@ module tb_moments;
   bit ctx_own;  // reg_ctx_valid answers a request of the ingress
   bit sof_log_on;
   bit [1:0] sof_log[$];  // {history reset, clear persistence} of each SOF token
-  bit [2:0] pulse_later[4];  // beat pulses waiting for their cycle
+  bit [1:0] pulse_later[4];  // beat pulses waiting for their cycle
 
   // DRIVER
   int gap_left;
@@ -452,7 +449,7 @@ module tb_moments;
     edge_count <= edge_count + 1;
     if (rst_n) begin
       ref_edge(edge_count, xfer, s_axis_tdata, s_axis_tuser, s_axis_tlast, inj_active, reg_inj_cmd,
-               reg_hist_clr, hist_reset_done, inj_exit, reg_ctx_valid && ctx_own, reg_apply_geom,
+               reg_hist_clr, inj_exit, reg_ctx_valid && ctx_own, reg_apply_geom,
                ctx_wide, ing_sof_req, ev_inj_drop, ing_last_beat, ing_in_frame, ing_hist_pend,
                events, mom_valid, 32'(mom_kind), 32'(mom_tile), data_wide, mom_release_valid,
                mom_release_bank, mom_release_bank_valid);
@@ -505,7 +502,7 @@ module tb_moments;
 
     // sideband pulses
     begin
-      bit [2:0] pulse_now;
+      bit [1:0] pulse_now;
       pulse_now = pulse_later[0];
       for (int i = 0; i < 3; i++) pulse_later[i] = pulse_later[i+1];
       pulse_later[3] = 0;
@@ -514,8 +511,7 @@ module tb_moments;
         else pulse_later[cur_beat.pulse_delay-1] |= cur_beat.pulse;
       end
       reg_hist_clr    <= pulse_now[0] || ($urandom_range(999, 0) < pulse_percent);
-      hist_reset_done <= pulse_now[1] || ($urandom_range(999, 0) < pulse_percent);
-      inj_exit        <= pulse_now[2] || ($urandom_range(999, 0) < pulse_percent);
+      inj_exit        <= pulse_now[1] || ($urandom_range(999, 0) < pulse_percent);
     end
     reg_inj_cmd <= 0;
 
@@ -664,42 +660,55 @@ module tb_moments;
     pulse_percent = 5;
 
     flag_timing();
-    random_mix(60, 192);
+    random_mix(60, 192, 20);
+
+    // without sideband pulses or injected contexts, so that the pending bit
+    // is set by applies only and clears at accepted flagged frames
+    foreign_permille = 0;
+    random_mix(30, 128, 0);
+    foreign_permille = 10;
   endtask
 
-  // History reset and clear persistence, with each pulse placed one cycle
-  // either side of a frame's request cycle. Pulses: 1 reg_hist_clr,
-  // 2 hist_reset_done, 4 inj_exit.
+  // History reset and clear persistence on back-to-back frames, with each
+  // pulse placed in or after a frame's request cycle. Pulses: 1 reg_hist_clr,
+  // 2 inj_exit. A flagged frame clears the pending bit at its accepted last
+  // beat unless a clear arrived after its request cycle.
   task automatic flag_timing();
     cfg_t c = stim.make_cfg(64, 64, 6, 0, 0, 1, 1, 0, 65535, 100);
     int plan[][2] = '{
-        '{2, 0},  // clears the pending bit
+        '{0, 0},  // depends on the past, leaves nothing pending
         '{1, 0},  // clear in the request cycle, flagged
-        '{2, 0},  // started while pending, flagged, then cleared
+        '{0, 0},  // right after the flagged frame, not flagged
         '{1, 1},  // clear one cycle late, not flagged
-        '{2, 0},  // flagged, then cleared
+        '{0, 0},  // started while pending, flagged
+        '{1, 1},  // not flagged, pending again
+        '{1, 3},  // flagged, and a clear arrives during the frame
+        '{0, 0},  // flagged by that clear
         '{0, 0},  // not flagged
-        '{4, 0},  // exit in the request cycle, clear persistence
-        '{4, 1},  // exit one cycle late, not this frame
+        '{2, 0},  // exit in the request cycle, clear persistence
+        '{2, 1},  // exit one cycle late, not this frame
         '{0, 0},  // takes it
         '{0, 0},  // nothing left
-        '{3, 0},  // clear and done together, flagged and still pending
-        '{0, 0}  // flagged
+        '{3, 0},  // clear and exit together
+        '{0, 0}  // nothing left
     };
-    // flags expected from the interface rules, frame 0 depends on the past
-    bit [1:0] expect_flags[12] = '{
+    // flags {history reset, clear persistence} from the interface rules
+    bit [1:0] expect_flags[15] = '{
         2'b00,
         2'b10,
+        2'b00,
+        2'b00,
         2'b10,
         2'b00,
+        2'b10,
         2'b10,
         2'b00,
         2'b01,
         2'b00,
         2'b01,
         2'b00,
-        2'b10,
-        2'b10
+        2'b11,
+        2'b00
     };
     $display("flag timing");
     pulse_percent = 0;
@@ -708,15 +717,15 @@ module tb_moments;
     repeat (8) @(posedge clk);
     foreach (plan[i]) begin
       stim.frame(c, PAT_SPOTS);
-      stim.specs[$].pulse = 3'(plan[i][0]);
+      stim.specs[$].pulse = 2'(plan[i][0]);
       stim.specs[$].pulse_delay = plan[i][1];
     end
     sof_log.delete();
     sof_log_on = 1;
     run_queue();
     sof_log_on = 0;
-    ref_note(sof_log.size() == 12, "flag timing: one SOF per frame");
-    for (int i = 1; i < 12 && i < sof_log.size(); i++)
+    ref_note(sof_log.size() == 15, "flag timing: one SOF per frame");
+    for (int i = 1; i < 15 && i < sof_log.size(); i++)
       ref_note(sof_log[i] == expect_flags[i], $sformatf(
                "flag timing: frame %0d flags %b, expected %b", i, sof_log[i], expect_flags[i]));
     pulse_percent = 5;
@@ -724,11 +733,11 @@ module tb_moments;
   endtask
 
   // Random frames, cuts, tuser runs and injection drops in one stream.
-  task automatic random_mix(int count, int max_side);
+  task automatic random_mix(int count, int max_side, int pulses);
     cfg_t c;
     bit   inj = 0;
-    $display("random mix");
-    pulse_percent = 20;
+    $display("random mix, %0d pulses per 1000 cycles", pulses);
+    pulse_percent = pulses;
     for (int i = 0; i < count; i++) begin
       int kind = $urandom_range(9, 0);
       c = stim.random_cfg(max_side);
@@ -785,7 +794,10 @@ module tb_moments;
     stim.frame(c, PAT_RANDOM);
     run_queue();
 
-    random_mix(40, 192);
+    random_mix(40, 192, 20);
+    foreign_permille = 0;
+    random_mix(20, 128, 0);
+    foreign_permille = 10;
   endtask
 
   // MAIN
@@ -795,6 +807,7 @@ module tb_moments;
     if (!$value$plusargs("suite=%s", suite)) suite = "default";
 
     ref_param("PIXEL_W", PIXEL_W);
+    ref_param("HIST_CLEARS_MIN", (suite == "large") ? 0 : 1);
     ref_param("TILE_LOG2_MAX", TILE_LOG2_MAX);
     ref_param("M00_W", M00_W);
     ref_param("M10_W", M10_W);
@@ -837,7 +850,6 @@ module tb_moments;
     reg_ctx          = 0;
     reg_apply_geom   = 0;
     reg_hist_clr     = 0;
-    hist_reset_done  = 0;
     reg_inj_cmd      = 0;
     inj_active       = 0;
     inj_exit         = 0;
