@@ -1,0 +1,41 @@
+[tasks]
+prove_small proof
+prove_default proof
+prove_large proof
+late_small proof
+reach_pulse_small reach
+reach_overlap_small reach
+reach_quiet_small reach
+reach_late_small reach
+
+[options]
+# k-induction closes at depth 4 with the harness invariants, so the proofs
+# are unbounded. A reach task passes when its witness is found. At the small
+# build a frame's pin rises 382 edges after ing_last_beat, and 400 steps hold
+# that frame, its pulse and the last beat of the next frame.
+proof: mode prove
+proof: depth 4
+reach: mode bmc
+reach: depth 400
+reach: expect fail
+timeout 300
+
+[engines]
+proof: smtbmc yices
+reach: abc bmc3
+
+[script]
+prove_small: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=4 -G TREES=64 -G DEPTH=4 --top hbd_trigger_formal hbd_trigger_formal.sv hbd_trigger.v
+prove_default: read_slang -I . -G PIXEL_W=16 -G TILE_MAX=512 -G LANES=16 -G TREES=256 -G DEPTH=6 --top hbd_trigger_formal hbd_trigger_formal.sv hbd_trigger.v
+prove_large: read_slang -I . -G PIXEL_W=16 -G TILE_MAX=1024 -G LANES=4 -G TREES=512 -G DEPTH=8 --top hbd_trigger_formal hbd_trigger_formal.sv hbd_trigger.v
+late_small: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=4 -G TREES=64 -G DEPTH=4 -G LATE_ENV=1 --top hbd_trigger_formal hbd_trigger_formal.sv hbd_trigger.v
+reach_pulse_small: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=4 -G TREES=64 -G DEPTH=4 -G REACH=1 --top hbd_trigger_formal hbd_trigger_formal.sv hbd_trigger.v
+reach_overlap_small: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=4 -G TREES=64 -G DEPTH=4 -G REACH=2 --top hbd_trigger_formal hbd_trigger_formal.sv hbd_trigger.v
+reach_quiet_small: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=4 -G TREES=64 -G DEPTH=4 -G REACH=3 --top hbd_trigger_formal hbd_trigger_formal.sv hbd_trigger.v
+reach_late_small: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=4 -G TREES=64 -G DEPTH=4 -G LATE_ENV=1 -G REACH=4 --top hbd_trigger_formal hbd_trigger_formal.sv hbd_trigger.v
+prep -top hbd_trigger_formal
+
+[files]
+hbd_trigger_formal.sv
+../../rtl/hbd_trigger.v
+../../rtl/include/hbd_params.vh
