@@ -8,13 +8,13 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 
 # Unit and top-level tests, each a script that ends with "N passed, M failed"
-UNIT_TESTS := wrappers mul_wide div log2 moments features lane ensemble trigger model_store regs recorder
+UNIT_TESTS := wrappers mul_wide div log2 moments features lane ensemble trigger trigger_env model_store regs recorder
 TOP_TESTS  := top_small top_default
 TESTS      := $(UNIT_TESTS) $(TOP_TESTS)
 
-.PHONY: ci lint elab test clean $(addprefix lint-,$(BUILDS)) $(addprefix test-,$(TESTS))
+.PHONY: ci lint elab test formal clean $(addprefix lint-,$(BUILDS)) $(addprefix test-,$(TESTS))
 
-ci: lint elab test
+ci: lint elab test formal
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
@@ -39,6 +39,12 @@ test: $(addprefix test-,$(TESTS))
 $(addprefix test-,$(TESTS)): test-%:
 	@mkdir -p $(BUILD_DIR)/logs
 	@bash dv/run_test.sh $* $(BUILD_DIR)/logs/$*.log
+
+# FORMAL (SymbiYosys proofs, each also an SVA checker in simulation)
+formal:
+	@mkdir -p $(BUILD_DIR)/logs
+	@bash dv/run_test.sh formal $(BUILD_DIR)/logs/formal.log
+	@bash dv/summary.sh $(BUILD_DIR)/logs formal
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -4,6 +4,8 @@ name=$1
 log=$2
 case $name in
   top_*) script=dv/tb/run.sh; args=${name#top_} ;;
+  trigger_env) script=dv/unit/trigger/run_env.sh; args= ;;
+  formal) script=formal/run.sh; args= ;;
   *)     script=dv/unit/$name/run.sh; args= ;;
 esac
 if [ ! -f "$script" ]; then
