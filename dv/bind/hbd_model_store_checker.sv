@@ -17,6 +17,9 @@ module hbd_model_store_checker #(
     input               load_wait,
     input               load_go,
     input               reg_load_cmd,
+    input               load_accept,
+    input               load_start_now,
+    input               load_start_wait,
     input               reg_swap_pend,
     input               sof_req,
     input               ms_sof_valid,
@@ -218,6 +221,17 @@ module hbd_model_store_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) load_go |-> state_of(load_bank) == LOADING)
   else fail("loader started on a bank that is not LOADING");
 
+  a_load_cmd_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_accept |-> load_start_now || load_start_wait)
+  else fail("accepted load command neither started nor waits");
+
+  a_load_cmd_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_load_cmd |-> load_accept || (load_wait || bank0_state == LOADING
+      || bank1_state == LOADING))
+  else fail("load command neither accepted nor refused while busy");
+
   // SWAP
   a_swap_at_sof :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -279,6 +293,9 @@ bind hbd_model_store hbd_model_store_checker #(
     .load_wait             (load_wait_q),
     .load_go               (load_go_q),
     .reg_load_cmd          (reg_load_cmd),
+    .load_accept           (cmd_accept),
+    .load_start_now        (start_now),
+    .load_start_wait       (start_wait),
     .reg_swap_pend         (reg_swap_pend),
     .sof_req               (sof_req),
     .ms_sof_valid          (ms_sof_valid),

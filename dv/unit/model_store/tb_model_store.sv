@@ -1338,11 +1338,11 @@ module tb_model_store;
     check(ms_bank0_state == BANK_EMPTY && ms_load_err_code == LERR_CRC,
           "ready target: failed load leaves it EMPTY");
     check_unchanged(1, "failed loads");
-    load(g3, "restore");
-    check(ms_bank0_state == BANK_READY, "restore: bank 0 READY");
-    check_bank(0, g3, "restore");
     frames_on = 0;
     release_all();
+    phase_throughput(g3);
+    check(ms_bank0_state == BANK_READY, "restore: bank 0 READY");
+    check_bank(0, g3, "restore");
   endtask
 
   // Phase D: ECC test faults and scrubbing
@@ -1505,6 +1505,42 @@ module tb_model_store;
     slot = (rest % TREES) / LANES;
   endtask
 
+  // Loader throughput with an ideal memory, then with lanes busy one cycle in eight
+  task automatic phase_throughput(int img);
+    longint started;
+    int ideal;
+    int busy;
+    int saved_ar = ar_ready_pct;
+    int saved_r = r_valid_pct;
+    int saved_latency = r_latency_max;
+    int saved_busy = busy_pct;
+    bit saved_c1 = c1_on;
+    c1_on = 0;
+    cycles(500);
+    ar_ready_pct = 100;
+    r_valid_pct = 100;
+    r_latency_max = 0;
+    busy_pct = 0;
+    started = cycle;
+    load(img, "throughput ideal");
+    ideal = int'(cycle - started);
+    busy_pct = 12;
+    started = cycle;
+    load(img, "throughput busy");
+    busy = int'(cycle - started);
+    $display("loader: %0d beats in %0d cycles with an ideal memory, %0d with lanes busy 12%%",
+             IMG_BEATS, ideal, busy);
+    check(ideal <= IMG_BEATS + 64, $sformatf("throughput: one beat a cycle (%0d cycles)", ideal));
+    check(busy <= IMG_BEATS + IMG_BEATS / 5 + 64, $sformatf(
+          "throughput: lanes busy 12%% cost under 20%% (%0d cycles)", busy));
+    check(ms_load_err_code == LERR_NONE, "throughput: loads succeed");
+    ar_ready_pct = saved_ar;
+    r_valid_pct = saved_r;
+    r_latency_max = saved_latency;
+    busy_pct = saved_busy;
+    c1_on = saved_c1;
+  endtask
+
   // Quick run for the large build
   task automatic phase_quick();
     int id;
@@ -1557,6 +1593,8 @@ module tb_model_store;
           "quick scrub: corrections counted and written back");
     release_frame(id, 1);
     cycles(4);
+    phase_throughput(g2);
+    check_bank(1, g2, "quick throughput");
   endtask
 
   // RUN

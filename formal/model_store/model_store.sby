@@ -1,0 +1,37 @@
+# Bank safety of hbd_model_store at LANES 4, TREES 8, DEPTH 2.
+#
+# The cut points make the loader's buffered beat (data and error flag) and the
+# running CRC free values in every cycle. The proof then holds for any image
+# data and any header or CRC outcome, which covers the real data path.
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 64
+
+[engines]
+prove: smtbmc yices
+cover: smtbmc yices
+
+[script]
+read_slang -DFORMAL hbd_fifo.v hbd_crc32.v hbd_secded_enc.v hbd_secded_dec.v hbd_loader.v hbd_scrubber.v hbd_model_store.v hbd_model_store_formal.sv --top hbd_model_store_formal
+prep -top hbd_model_store_formal
+flatten
+cutpoint w:u_dut.u_loader.head w:u_dut.u_loader.crc
+opt_clean
+
+[files]
+../../rtl/include/hbd_params.vh
+../../rtl/hbd_fifo.v
+../../rtl/hbd_crc32.v
+../../rtl/hbd_secded_enc.v
+../../rtl/hbd_secded_dec.v
+../../rtl/hbd_loader.v
+../../rtl/hbd_scrubber.v
+../../rtl/hbd_model_store.v
+hbd_model_store_formal.sv

@@ -1,0 +1,24 @@
+#!/bin/sh
+# Runs the model store proof and its reachability covers from the repository
+# root. Each task counts as passed only when SymbiYosys reports PASS.
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+out="$root/build/store/formal"
+mkdir -p "$out"
+cd "$root/formal/model_store"
+
+passed=0
+failed=0
+for task in prove cover; do
+  if sby -f -d "$out/$task" model_store.sby "$task" > "$out/$task.log" 2>&1 \
+      && grep -q "DONE (PASS" "$out/$task.log"; then
+    passed=$((passed + 1))
+  else
+    echo "FAIL $task, see build/store/formal/$task.log"
+    grep -E "Assert failed|unreached|ERROR" "$out/$task.log" | head -10
+    failed=$((failed + 1))
+  fi
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
