@@ -112,7 +112,10 @@ module hbd_injector #(
   output ev_inj_err;
 
   // CONSTANTS
-  localparam integer PIX_W = 4;  // pixel frames in flight
+  // Pixel frames in flight. A run of tuser beats starts a frame every cycle,
+  // and each is released about 16 cycles later, so about 17 such frames can
+  // be in flight next to the two that hold tokens.
+  localparam integer PIX_W = 6;
   localparam integer RES_W = 5;  // results awaited, bounded by the record buffer
   localparam integer GAP_W = 4;
   localparam integer VBEAT_W = 3;  // beat within a vector

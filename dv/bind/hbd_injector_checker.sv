@@ -3,7 +3,7 @@ module hbd_injector_checker #(
     parameter int TILE_IDX_W = 6,
     parameter int TCOUNT_W = 7,
     parameter int RD_BEATS_W = 20,
-    parameter int PIX_W = 4,
+    parameter int PIX_W = 6,
     parameter int RES_W = 5,
     parameter int CTX_INJECTED = 0,
     parameter int CTX_CLR_PERSIST = 0,
@@ -160,6 +160,9 @@ module hbd_injector_checker #(
 
   a_pixel_count_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pix_open_up >= pix_down);
+
+  a_pixel_count_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_sof_req |-> pix_open_up != 0);
 
   // READ REQUEST AND RESPONSE
   a_request_hold :
