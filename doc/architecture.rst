@@ -267,9 +267,10 @@ These rules sit between units and are not visible at the ports.
 - ``reg_apply_geom`` pulses with ``reg_ctx_valid`` when that frame's apply
   changed the grid. The frame is flagged for history reset and the pending bit
   is set. ``reg_hist_clr`` pulses in the cycle after a ``CTRL.HIST_CLR`` write
-  and only sets the pending bit. ``hist_reset_done`` pulses when a flagged
-  accepted EOF token reaches the history unit and clears it, unless it is set
-  again in the same cycle.
+  and only sets the pending bit. The ingress clears the bit at the accepted
+  last beat of a flagged frame unless a request arrived after that frame's
+  start. The history unit applies the reset when the flagged frame's accepted
+  EOF token reaches it, which is long before the next frame's first tile.
 - ``inj_exit`` pulses when an injection ends, and the ingress flags the next
   pixel frame it opens with clear persistence.
 - ``ing_last_beat`` pulses exactly ``ING_ACCEPT_DLY`` cycles after the edge
