@@ -95,7 +95,7 @@ module hbd_axi_rd #(
   wire                  own_out_valid;
   wire [     OWN_W-1:0] own_out_data;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [OWNFIFO_CW-1:0] own_count;  // read by the bound checker
+  wire [OWNFIFO_CW-1:0] own_count;  // in_ready alone bounds the bursts
   /* verilator lint_on UNUSEDSIGNAL */
   wire                  head_owner = own_out_data[0];
   wire [   ARLEN_W-1:0] head_arlen = own_out_data[ARLEN_W:1];
@@ -104,14 +104,14 @@ module hbd_axi_rd #(
   // PER-CLIENT TRANSFER STATE
   reg  [   CLIENTS-1:0] active_q;
   reg  [   CLIENTS-1:0] drain_q;
-  reg  [   BADDR_W-1:0] next_addr_q                             [0:CLIENTS-1];
-  reg  [   BEATS_W-1:0] left_q                                  [0:CLIENTS-1];
-  reg  [     OUT_W-1:0] outstanding_q                           [0:CLIENTS-1];
+  reg  [   BADDR_W-1:0] next_addr_q                                    [0:CLIENTS-1];
+  reg  [   BEATS_W-1:0] left_q                                         [0:CLIENTS-1];
+  reg  [     OUT_W-1:0] outstanding_q                                  [0:CLIENTS-1];
   wire [   CLIENTS-1:0] want;
   wire [   CLIENTS-1:0] grant;
   wire [   CLIENTS-1:0] req_ready;
   wire [   CLIENTS-1:0] drop;
-  wire [     LEN_W-1:0] burst_len                               [0:CLIENTS-1];
+  wire [     LEN_W-1:0] burst_len                                      [0:CLIENTS-1];
   wire [   CLIENTS-1:0] burst_last;
   reg                   rr_q;  // client that wins the next tie
 

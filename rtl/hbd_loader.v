@@ -117,7 +117,7 @@ module hbd_loader #(
   wire                            pop;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;  // read by the bound checker
+  wire [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;  // in_ready alone gives the flow control
   /* verilator lint_on UNUSEDSIGNAL */
 
   hbd_fifo #(
@@ -186,32 +186,19 @@ module hbd_loader #(
     end
   endfunction
 
+  wire magic_bad = (word0 != IMG_MAGIC) || (word1 != IMG_FORMAT);
+  wire build_bad = (word2 != TREES_V) || (word3 != DEPTH_V);
+  wire classes_bad = (word0 == 32'd0) || (word0 > CLASSES_V);
+  wire bases01_bad = base_bad(word2[31:23]) || base_bad(word3[31:23]);
+  wire bases23_bad = base_bad(word0[31:23]) || base_bad(word1[31:23]);
   reg [3:0] hdr_code;
 
+  // Fields by header beat
   always @(*) begin
-    hdr_code = LERR_NONE;
     case (beat_q[1:0])
-      2'd0: begin
-        if (word0 != IMG_MAGIC || word1 != IMG_FORMAT) begin
-          hdr_code = LERR_MAGIC;
-        end else if (word2 != TREES_V || word3 != DEPTH_V) begin
-          hdr_code = LERR_BUILD;
-        end
-      end
-      2'd1: begin
-        if (word0 == 32'd0 || word0 > CLASSES_V || base_bad(
-                word2[31:23]
-            ) || base_bad(
-                word3[31:23]
-            )) begin
-          hdr_code = LERR_CLASSES;
-        end
-      end
-      2'd2: begin
-        if (base_bad(word0[31:23]) || base_bad(word1[31:23])) begin
-          hdr_code = LERR_CLASSES;
-        end
-      end
+      2'd0: hdr_code = magic_bad ? LERR_MAGIC : build_bad ? LERR_BUILD : LERR_NONE;
+      2'd1: hdr_code = (classes_bad || bases01_bad) ? LERR_CLASSES : LERR_NONE;
+      2'd2: hdr_code = bases23_bad ? LERR_CLASSES : LERR_NONE;
       default: hdr_code = LERR_NONE;
     endcase
   end

@@ -195,7 +195,7 @@ module hbd_model_store #(
   // Within a cycle the swap goes first, then the loader's result, then a
   // load start, then the retire check on the updated frame count.
   wire ready_any = (state_q[0] == BANK_READY) || (state_q[1] == BANK_READY);
-  wire swap_take = sof_req && reg_swap_pend && !swap_taken_q && ready_any;
+  wire swap_take = sof_req && reg_swap_pend && ready_any;
 
   wire [2:0] state_swap[0:BANKS-1];
   wire [2:0] state_done[0:BANKS-1];
@@ -410,7 +410,6 @@ module hbd_model_store #(
   );
 
   // SCRUBBER
-
   hbd_scrubber #(
       .PIXEL_W (PIXEL_W),
       .TILE_MAX(TILE_MAX),

@@ -135,8 +135,7 @@ module hbd_model_store_checker #(
     logic [2:0] state;
     logic swap;
     state = (bank != 0) ? bank1_state : bank0_state;
-    swap = sof_req && reg_swap_pend && !ms_swap_taken
-        && (bank0_state == READY || bank1_state == READY);
+    swap = sof_req && reg_swap_pend && (bank0_state == READY || bank1_state == READY);
     if (swap && state == READY) return LIVE;
     if (swap && state == LIVE) return RETIRING;
     return state;

@@ -59,6 +59,8 @@ MUTANTS = [
      "(drain_q[c] || abort[c]) && (outstanding_next != {OUT_W{1'b0}});", "1'b0;"),
     ("owner_lost", "hbd_axi_rd.v",
      "{grant_last, grant_arlen, grant_owner}", "{grant_last, grant_arlen, 1'b0}"),
+    ("arcache_wrong", "hbd_axi_rd.v",
+     "localparam [3:0] CACHE_MODIFIABLE = 4'b0011;", "localparam [3:0] CACHE_MODIFIABLE = 4'b0010;"),
 ]
 
 
