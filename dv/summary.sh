@@ -12,17 +12,19 @@ for name in "$@"; do
   rc=$(sed -n 's/^exit status \([0-9]*\).*/\1/p' "$log" 2>/dev/null | tail -n 1)
   if [ -z "$line" ] || [ "$rc" != "0" ]; then
     verdict=FAIL
-  else
+  elif echo "$line" | grep -q ' 0 failed'; then
     verdict=PASS
+  else
+    verdict="PASS (known issues)"
   fi
   pass=$(echo "$line" | sed -n 's/.*\b\([0-9][0-9]*\) passed.*/\1/p')
   fail=$(echo "$line" | sed -n 's/.* \([0-9][0-9]*\) failed.*/\1/p')
   [ -z "$fail" ] && fail=1
   [ -z "$pass" ] && pass=0
-  if [ $verdict = FAIL ] && [ "$fail" = 0 ]; then fail=1; fi
-  if [ $verdict = FAIL ] && grep -qx "$name" "$known" 2>/dev/null; then
+  if [ "$verdict" = FAIL ] && [ "$fail" = 0 ]; then fail=1; fi
+  if [ "$verdict" = FAIL ] && grep -qx "$name" "$known" 2>/dev/null; then
     verdict="FAIL (known issue)"
-  elif [ $verdict = FAIL ]; then
+  elif [ "$verdict" = FAIL ]; then
     status=1
   fi
   total_pass=$((total_pass + pass))

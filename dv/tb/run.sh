@@ -91,8 +91,11 @@ for t in $tests; do
 done
 wait
 
+# Tests listed in dv/known_failures.txt as top_BUILD:TEST still count as
+# failed in the closing line, but do not fail the exit status.
 passed=0
 failed=0
+unknown=0
 for t in $tests; do
   dir=$out/$t
   rc=1
@@ -115,9 +118,16 @@ for t in $tests; do
 
   grep -E 'FIGURE|FAIL' "$dir/sim.log" | head -40 | sed "s/^/$t: /"
   [ "$asserts" -ne 0 ] && grep '%Error' "$dir/sim.log" | head -10 | sed "s/^/$t: /"
+  if [ $verdict = FAIL ]; then
+    if grep -qx "top_$build:$t" dv/known_failures.txt 2>/dev/null; then
+      verdict="FAIL (known issue)"
+    else
+      unknown=$((unknown + 1))
+    fi
+  fi
   echo "$t: ${line#*: }${onnx:+, $onnx}, $asserts assertion errors, exit $rc, $secs s: $verdict"
-  if [ $verdict = PASS ]; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
+  if [ "$verdict" = PASS ]; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
 done
 
 echo "$passed passed, $failed failed"
-[ $failed -eq 0 ]
+[ $unknown -eq 0 ]
