@@ -19,54 +19,54 @@ Known issues in the README.
      - A tile empty in frame f and bright in f+1 sends 0/0 to the divider for the centroid shift and log2 of 0 for the flux change. A quiet tile with no bright pixel takes log2 of the bright set's M00 = 0.
      - high
      - A feature whose operand set is empty (current set, bright set, history entry) takes its default and flag with no division or log2 issued. History entries carry an empty bit and the minimum leaves them out.
-     - not yet covered
+     - Top-level test ``review_empty`` (a tile empty then bright, quiet frames with no bright pixel). Feature unit test (empty sets, empty history entry). Checker assertions on the divider and log2 inputs.
    * - 2
      - A triggering pixel frame is still being scored when injection begins, and gating the pin by mode would cut its pulse. Clearing persistence only at exit lets late injected hits count with the next real hit at k = n = 2. With short blanking injection would never find the pixel path idle.
      - high
      - Injected and clear-persistence flags travel in the frame context. The trigger unit times only accepted pixel frames and never looks at the mode. Pixel frames that start after the request are dropped, so injection never waits for blanking.
-     - not yet covered
+     - Top-level test ``review_inject`` (injection during a triggering frame, back-to-back frames one idle cycle apart, k = n = 2 across entry and exit).
    * - 3
      - A load command and a tuser beat arrive together with bank B READY and a swap pending. Targeting the load before the swap overwrites the bank being made live. A corrupt old bank is forgotten at the swap.
      - high
      - The swap is resolved first and the load target is taken from the state after it. Each bank has a sticky corrupt bit, cleared only by a load into it, read for the bank named in the frame's context.
-     - not yet covered
+     - Top-level test ``review_store`` (a load on the tuser beat with a swap pending, ECC faults in each bank around swaps). Model-store unit test. ``make formal`` (model store).
    * - 4
      - Every-tile mode at T = 64 with 8 tiles across makes a record every 16 cycles. A two-record buffer drops 3 of 8 records per band, more at 50 % wready. Pipelined bursts leave a gap or overwrite a counted record on a write error.
      - high
      - The record buffer holds 9 records and one burst is in flight at a time. The write pointer advances only on OKAY and the next record reuses a failed slot.
-     - not yet covered
+     - Top-level tests ``recorder_t64``, ``recorder_overflow`` and ``recorder_error``. Recorder unit test. ``make formal`` (recorder, the record-count identity).
    * - 5
      - A RETIRING bank that waits for its last frame's end token never frees when that token left before the swap, so the next load hangs. A count taken at the token misses frame f, whose first tile token can leave after frame f+1 started.
      - high
      - Each bank counts the frames that hold it from their start of frame to their end token leaving the lanes, or to their release when they emit nothing. A RETIRING bank with a zero count becomes EMPTY.
-     - not yet covered
+     - Top-level test ``store_blanking``. Model-store unit test (release after the next start of frame). Model-store checker and ``make formal`` (model store).
    * - 6
      - Tile t's record needs its features after the copied-down vector register already holds tile t+1. The frame record needs the winner's vector, known only after the last tile.
      - medium
      - The lanes hand each vector to the ensemble with the tile's last slot. The ensemble keeps a vector FIFO and a running-winner vector.
-     - not yet covered
+     - Top-level test ``main`` in record mode 2 (every tile and frame record compared field by field), ``review_inject`` for injected frames.
    * - 7
      - Frame f at T = 128 is followed back to back by frame f+1 applying T = 64. Frame f's last band reaches the feature engine after f+1 started and would be scaled by the new T.
      - medium
      - log2 T, TILES_X and the tile count travel in the frame context, and the feature engine and history read geometry only from it.
-     - not yet covered
+     - Top-level test ``review_geometry`` (back-to-back frames with a geometry apply at the second).
    * - 8
      - An apply changes T at frame f+1, which is then discarded. A clear that waits for acceptance is lost and f+2 compares against f's tiles. A clear at start of frame lets a discarded frame change history.
      - medium
      - A sticky history-reset pending bit flags every frame until a flagged frame is accepted. Flagged frames read no history, and the reset is applied at that frame's accepted end.
-     - not yet covered
+     - Top-level tests ``review_geometry`` and ``history``. Pixel-path unit test (pending bit every cycle).
    * - 9
      - tuser on consecutive beats, or held high for a line, makes a discarded frame end and a frame start every cycle, up to 256 tokens in 128 cycles, which overflows the feature queue and can leave a bank held forever.
      - high
      - A frame discarded before its first tile token emits no token and releases its bank, and its flags pass to the next frame that emits. The frame-start token leaves with the first tile token. The queue bound of 8 vectors and 2 control tokens is asserted.
-     - not yet covered
+     - Top-level test ``glitch``. Pixel-path unit test (tuser on consecutive beats and held for a line). Scorer checker (queue bound).
    * - 10
      - log2 flux in [0, 36) with 17 fraction bits needs 2^-29 absolute accuracy, which linear interpolation reaches only with about 16,384 table entries.
      - medium
      - Second-order interpolation with a generated coefficient table.
-     - not yet covered
+     - Log2 unit test (error bound in every table segment).
    * - 11
      - History at 576 entries of about 180 bits does not fit one macro, and its reads must fit the 16-cycle interval. Node levels 0 and 1 in flops would be about 60,000 flops.
      - low
-     - History split over several memories. Levels 0 and 1 on register-file macros.
-     - not yet covered
+     - History kept in one 576-word single-port RAM that is read eight times and written once in each 16-cycle interval, and tiled by the RAM wrapper onto register-file macros. Levels 0 and 1 on the small SRAM and register-file macros.
+     - Not yet covered: ``make synth`` has not reported the full-design counts.
