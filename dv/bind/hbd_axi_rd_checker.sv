@@ -4,36 +4,36 @@ module hbd_axi_rd_checker #(
     parameter BEATS_W         = 20,
     parameter MAX_OUTSTANDING = 4
 ) (
-    input              clk,
-    input              rst_n,
-    input              c0_req_valid,
-    input              c0_req_ready,
-    input [ADDR_W-1:0] c0_req_addr,
+    input               clk,
+    input               rst_n,
+    input               c0_req_valid,
+    input               c0_req_ready,
+    input [ ADDR_W-1:0] c0_req_addr,
     input [BEATS_W-1:0] c0_req_beats,
-    input              c0_abort,
-    input              c0_rsp_valid,
-    input              c0_rsp_ready,
-    input              c0_rsp_last,
-    input              c1_req_valid,
-    input              c1_req_ready,
-    input [ADDR_W-1:0] c1_req_addr,
+    input               c0_abort,
+    input               c0_rsp_valid,
+    input               c0_rsp_ready,
+    input               c0_rsp_last,
+    input               c1_req_valid,
+    input               c1_req_ready,
+    input [ ADDR_W-1:0] c1_req_addr,
     input [BEATS_W-1:0] c1_req_beats,
-    input              c1_abort,
-    input              c1_rsp_valid,
-    input              c1_rsp_ready,
-    input              c1_rsp_last,
-    input              m_axi_arvalid,
-    input              m_axi_arready,
-    input [ADDR_W-1:0] m_axi_araddr,
-    input [       7:0] m_axi_arlen,
-    input [       2:0] m_axi_arsize,
-    input [       1:0] m_axi_arburst,
-    input [       3:0] m_axi_arid,
-    input [       3:0] m_axi_arcache,
-    input [       2:0] m_axi_arprot,
-    input              m_axi_rvalid,
-    input              m_axi_rready,
-    input              m_axi_rlast
+    input               c1_abort,
+    input               c1_rsp_valid,
+    input               c1_rsp_ready,
+    input               c1_rsp_last,
+    input               m_axi_arvalid,
+    input               m_axi_arready,
+    input [ ADDR_W-1:0] m_axi_araddr,
+    input [        7:0] m_axi_arlen,
+    input [        2:0] m_axi_arsize,
+    input [        1:0] m_axi_arburst,
+    input [        3:0] m_axi_arid,
+    input [        3:0] m_axi_arcache,
+    input [        2:0] m_axi_arprot,
+    input               m_axi_rvalid,
+    input               m_axi_rready,
+    input               m_axi_rlast
 );
 
   localparam int BYTE_SH = $clog2(DATA_W / 8);
@@ -49,8 +49,11 @@ module hbd_axi_rd_checker #(
   // ADDRESS CHANNEL
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(m_axi_araddr)
-      && $stable(m_axi_arlen))
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_araddr
+  ) && $stable(
+      m_axi_arlen
+  ))
   else fail("AR changed before arready");
 
   a_ar_fields :
@@ -109,14 +112,20 @@ module hbd_axi_rd_checker #(
   // CLIENT REQUESTS
   a_c0_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      c0_req_valid && !c0_req_ready && !c0_abort |=> c0_req_valid && $stable(c0_req_addr)
-      && $stable(c0_req_beats))
+      c0_req_valid && !c0_req_ready && !c0_abort |=> c0_req_valid && $stable(
+      c0_req_addr
+  ) && $stable(
+      c0_req_beats
+  ))
   else fail("client 0 request changed before it was taken");
 
   a_c1_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      c1_req_valid && !c1_req_ready && !c1_abort |=> c1_req_valid && $stable(c1_req_addr)
-      && $stable(c1_req_beats))
+      c1_req_valid && !c1_req_ready && !c1_abort |=> c1_req_valid && $stable(
+      c1_req_addr
+  ) && $stable(
+      c1_req_beats
+  ))
   else fail("client 1 request changed before it was taken");
 
   a_c0_req_nonzero :

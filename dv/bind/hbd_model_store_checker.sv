@@ -1,51 +1,50 @@
 module hbd_model_store_checker #(
-    parameter DEPTH      = 6,
-    parameter SLOT_W     = 4,
-    parameter LEVEL_W    = 3,
-    parameter MEM_AW     = 11,
-    parameter FRAMES_W   = 6,
-    parameter IMG_BEATS  = 8133,
-    parameter RD_BEATS_W = 20
+    parameter DEPTH     = 6,
+    parameter SLOT_W    = 4,
+    parameter LEVEL_W   = 3,
+    parameter MEM_AW    = 11,
+    parameter FRAMES_W  = 6,
+    parameter IMG_BEATS = 8133
 ) (
-    input               clk,
-    input               rst_n,
-    input [        2:0] bank0_state,
-    input [        2:0] bank1_state,
+    input                clk,
+    input                rst_n,
+    input [         2:0] bank0_state,
+    input [         2:0] bank1_state,
     input [FRAMES_W-1:0] bank0_frames,
     input [FRAMES_W-1:0] bank1_frames,
-    input               load_bank,
-    input               load_wait,
-    input               load_go,
-    input               reg_load_cmd,
-    input               load_accept,
-    input               load_start_now,
-    input               load_start_wait,
-    input               reg_swap_pend,
-    input               sof_req,
-    input               ms_sof_valid,
-    input               ms_sof_bank,
-    input               ms_sof_bank_valid,
-    input               ms_swap_taken,
-    input               sr_eof_valid,
-    input               sr_eof_bank,
-    input               sr_eof_bank_valid,
-    input               mom_release_valid,
-    input               mom_release_bank,
-    input               mom_release_bank_valid,
-    input               ld_wr_valid,
+    input                load_bank,
+    input                load_wait,
+    input                load_go,
+    input                reg_load_cmd,
+    input                load_accept,
+    input                load_start_now,
+    input                load_start_wait,
+    input                reg_swap_pend,
+    input                sof_req,
+    input                ms_sof_valid,
+    input                ms_sof_bank,
+    input                ms_sof_bank_valid,
+    input                ms_swap_taken,
+    input                sr_eof_valid,
+    input                sr_eof_bank,
+    input                sr_eof_bank_valid,
+    input                mom_release_valid,
+    input                mom_release_bank,
+    input                mom_release_bank_valid,
+    input                ld_wr_valid,
     input [ LEVEL_W-1:0] ld_wr_level,
     input [  MEM_AW-1:0] ld_wr_addr,
-    input               mnt_req_valid,
-    input               mnt_req_ready,
-    input               mnt_req_write,
+    input                mnt_req_valid,
+    input                mnt_req_ready,
+    input                mnt_req_write,
     input [ LEVEL_W-1:0] mnt_req_level,
-    input [        3:0] mnt_req_mask,
+    input [         3:0] mnt_req_mask,
     input [  MEM_AW-1:0] mnt_req_addr,
-    input               mnt_rsp_valid,
-    input [        2:0] scrub_state,
-    input               rd_rsp_valid,
-    input               rd_rsp_ready,
-    input               rd_rsp_last
+    input                mnt_rsp_valid,
+    input [         2:0] scrub_state,
+    input                rd_rsp_valid,
+    input                rd_rsp_ready,
+    input                rd_rsp_last
 );
 
   localparam logic [2:0] EMPTY = 3'd0;
@@ -89,13 +88,13 @@ module hbd_model_store_checker #(
   // LOADER WRITES
   // The loader writes only its own LOADING bank, which no frame holds.
   a_loader_bank_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ld_write |-> frames_of(ld_wr_bank) == 0)
+  assert property (@(posedge clk) disable iff (!rst_n) ld_write |-> frames_of(ld_wr_bank) == 0)
   else fail("loader writes a bank that a frame holds");
 
   a_loader_bank_loading :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ld_write |-> state_of(ld_wr_bank) == LOADING && ld_wr_bank == load_bank)
+  assert property (@(posedge clk) disable iff (!rst_n) ld_write |-> state_of(
+      ld_wr_bank
+  ) == LOADING && ld_wr_bank == load_bank)
   else fail("loader writes a bank that is not its LOADING target");
 
   a_loader_full_mask :
@@ -114,12 +113,16 @@ module hbd_model_store_checker #(
   // frame's bank away from the loader until the frame is released.
   a_frame_bank_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ms_sof_valid && ms_sof_bank_valid |-> state_of(ms_sof_bank) == LIVE)
+      ms_sof_valid && ms_sof_bank_valid |-> state_of(
+      ms_sof_bank
+  ) == LIVE)
   else fail("frame started on a bank that is not LIVE");
 
   a_frame_bank_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ms_sof_valid && ms_sof_bank_valid |-> frames_of(ms_sof_bank) > 0)
+      ms_sof_valid && ms_sof_bank_valid |-> frames_of(
+      ms_sof_bank
+  ) > 0)
   else fail("frame start not counted");
 
   a_sof_service :
@@ -135,7 +138,7 @@ module hbd_model_store_checker #(
     logic [2:0] state;
     logic swap;
     state = (bank != 0) ? bank1_state : bank0_state;
-    swap = sof_req && reg_swap_pend && (bank0_state == READY || bank1_state == READY);
+    swap  = sof_req && reg_swap_pend && (bank0_state == READY || bank1_state == READY);
     if (swap && state == READY) return LIVE;
     if (swap && state == LIVE) return RETIRING;
     return state;
@@ -151,7 +154,9 @@ module hbd_model_store_checker #(
 
       a_no_underflow :
       assert property (@(posedge clk) disable iff (!rst_n)
-          int'(dec_eof) + int'(dec_release) <= int'(frames) + int'(sof_req && state_after_swap(b) == LIVE))
+          int'(dec_eof) + int'(dec_release) <= int'(frames) + int'(sof_req && state_after_swap(
+          b
+      ) == LIVE))
       else fail($sformatf("bank %0d frame count underflow", b));
 
       a_no_overflow :
@@ -211,9 +216,13 @@ module hbd_model_store_checker #(
   else fail("RETIRING bank without a LIVE partner");
 
   a_load_wait_target :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      load_wait |-> (state_of(load_bank) == RETIRING || state_of(load_bank) == EMPTY)
-      && state_of(!load_bank) == LIVE)
+  assert property (@(posedge clk) disable iff (!rst_n) load_wait |-> (state_of(
+      load_bank
+  ) == RETIRING || state_of(
+      load_bank
+  ) == EMPTY) && state_of(
+      !load_bank
+  ) == LIVE)
   else fail("load waits on a bank that is not RETIRING");
 
   a_load_go_loading :
@@ -233,14 +242,22 @@ module hbd_model_store_checker #(
 
   // SWAP
   a_swap_at_sof :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ms_swap_taken |-> $past(sof_req) && $past(reg_swap_pend))
+  assert property (@(posedge clk) disable iff (!rst_n) ms_swap_taken |-> $past(
+      sof_req
+  ) && $past(
+      reg_swap_pend
+  ))
   else fail("swap taken without a pending request at a frame start");
 
   a_swap_result :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ms_swap_taken |-> ms_sof_bank_valid && state_of(ms_sof_bank) == LIVE
-      && (ms_sof_bank ? $past(bank1_state) : $past(bank0_state)) == READY)
+      ms_swap_taken |-> ms_sof_bank_valid && state_of(
+      ms_sof_bank
+  ) == LIVE && (ms_sof_bank ? $past(
+      bank1_state
+  ) : $past(
+      bank0_state
+  )) == READY)
   else fail("swap did not make the READY bank LIVE");
 
   // SCRUBBER
@@ -249,8 +266,9 @@ module hbd_model_store_checker #(
   else fail("scrubber request is not one lane");
 
   a_scrub_bank_scrubbed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      scrub_req && mnt_req_ready |-> scrubbed(state_of(scrub_bank)))
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_req && mnt_req_ready |-> scrubbed(
+      state_of(scrub_bank)
+  ))
   else fail("scrubber access to a bank that is not scrubbed");
 
   a_rsp_expected :
@@ -266,7 +284,8 @@ module hbd_model_store_checker #(
     end else if (load_go) begin
       beats_in <= 0;
     end else if (rd_rsp_valid && rd_rsp_ready) begin
-      if (rd_rsp_last != (beats_in == IMG_BEATS - 1)) fail("rd_rsp_last not on the image's last beat");
+      if (rd_rsp_last != (beats_in == IMG_BEATS - 1))
+        fail("rd_rsp_last not on the image's last beat");
       beats_in <= beats_in + 1;
     end
   end
@@ -274,13 +293,12 @@ module hbd_model_store_checker #(
 endmodule
 
 bind hbd_model_store hbd_model_store_checker #(
-    .DEPTH     (DEPTH),
-    .SLOT_W    (SLOT_W),
-    .LEVEL_W   (LEVEL_W),
-    .MEM_AW    (MEM_AW),
-    .FRAMES_W  (FRAMES_W),
-    .IMG_BEATS (IMG_BEATS),
-    .RD_BEATS_W(RD_BEATS_W)
+    .DEPTH    (DEPTH),
+    .SLOT_W   (SLOT_W),
+    .LEVEL_W  (LEVEL_W),
+    .MEM_AW   (MEM_AW),
+    .FRAMES_W (FRAMES_W),
+    .IMG_BEATS(IMG_BEATS)
 ) u_hbd_model_store_checker (
     .clk                   (clk),
     .rst_n                 (rst_n),

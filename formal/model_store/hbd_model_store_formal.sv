@@ -11,15 +11,15 @@ module hbd_model_store_formal #(
 
     // FREE INPUTS
     input         reg_load_cmd,
-    input  [31:0] reg_model_addr,
-    input  [31:0] reg_model_len,
+    input [ 31:0] reg_model_addr,
+    input [ 31:0] reg_model_len,
     input         reg_swap_pend,
-    input  [23:0] reg_scrub_interval,
+    input [ 23:0] reg_scrub_interval,
     input         reg_ecc_inj_arm,
     input         reg_ecc_inj_double,
-    input  [ 5:0] reg_ecc_inj_bit_a,
-    input  [ 5:0] reg_ecc_inj_bit_b,
-    input  [23:0] reg_ecc_inj_word,
+    input [  5:0] reg_ecc_inj_bit_a,
+    input [  5:0] reg_ecc_inj_bit_b,
+    input [ 23:0] reg_ecc_inj_word,
     input         sof_req,
     input         mom_release_valid,
     input         mom_release_bank,
@@ -31,7 +31,7 @@ module hbd_model_store_formal #(
     input         sc_derr_bank,
     input         mnt_req_ready,
     input         mnt_rsp_valid,
-    input  [38:0] mnt_rsp_rdata,
+    input [ 38:0] mnt_rsp_rdata,
     input         rd_req_ready,
     input         rd_rsp_valid,
     input [127:0] rd_rsp_data,
@@ -152,8 +152,9 @@ module hbd_model_store_formal #(
   always @(posedge clk) init_q <= 1'b0;
 
   always @(*) begin
-    if (init_q) assume (!rst_n);
-    else assume (rst_n);
+    if (init_q)
+      assume (!rst_n);
+      else assume (rst_n);
   end
 
   // FRAMES HELD PER BANK
@@ -179,10 +180,8 @@ module hbd_model_store_formal #(
 
   wire [HELD_W-1:0] held0_now = held0_q + {{(HELD_W - 1) {1'b0}}, started[0]};
   wire [HELD_W-1:0] held1_now = held1_q + {{(HELD_W - 1) {1'b0}}, started[1]};
-  wire [HELD_W:0] released0 = {{HELD_W{1'b0}}, released_eof[0]}
-      + {{HELD_W{1'b0}}, released_mom[0]};
-  wire [HELD_W:0] released1 = {{HELD_W{1'b0}}, released_eof[1]}
-      + {{HELD_W{1'b0}}, released_mom[1]};
+  wire [HELD_W:0] released0 = {{HELD_W{1'b0}}, released_eof[0]} + {{HELD_W{1'b0}}, released_mom[0]};
+  wire [HELD_W:0] released1 = {{HELD_W{1'b0}}, released_eof[1]} + {{HELD_W{1'b0}}, released_mom[1]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -204,9 +203,8 @@ module hbd_model_store_formal #(
 
   // LOADER WRITES
   // The loader writes four lanes at once and the scrubber one lane.
-  wire       loader_write = mnt_req_valid && mnt_req_ready && mnt_req_write
-      && (mnt_req_mask == 4'hF);
-  wire       write_bank = mnt_req_addr[SLOT_W+mnt_req_level];
+  wire loader_write = mnt_req_valid && mnt_req_ready && mnt_req_write && (mnt_req_mask == 4'hF);
+  wire write_bank = mnt_req_addr[SLOT_W+mnt_req_level];
   wire [2:0] write_bank_state = write_bank ? ms_bank1_state : ms_bank0_state;
   wire [HELD_W-1:0] write_bank_held = write_bank ? held1_now : held0_now;
   wire [2:0] sof_bank_state = ms_sof_bank ? ms_bank1_state : ms_bank0_state;

@@ -1,8 +1,6 @@
-# Bank safety of hbd_model_store at LANES 4, TREES 8, DEPTH 2.
-#
 # The cut points make the loader's buffered beat (data and error flag) and the
-# running CRC free values in every cycle. The proof then holds for any image
-# data and any header or CRC outcome, which covers the real data path.
+# running CRC free values in every cycle, so the proof holds for any image data
+# and any header or CRC outcome.
 
 [tasks]
 prove

@@ -1,6 +1,5 @@
 #!/bin/sh
-# Runs the model store proof and its reachability covers from the repository
-# root. Each task counts as passed only when SymbiYosys reports PASS.
+# Runs the model store proof and its covers from the repository root.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out="$root/build/store/formal"

@@ -1,12 +1,5 @@
 #!/usr/bin/env python3
-"""Build model images for the model store testbench.
-
-Images follow the Model image section of the interface specification: four
-header beats, the tree words level by level, node by node and tree by tree,
-and a last beat holding the zlib CRC-32 of every byte before it. Each image
-is written as one 128-bit beat per line in hex, and images.txt lists every
-image with its header fields and the load status it must produce.
-"""
+"""Model images for the model store testbench, one 128-bit beat per hex line."""
 
 import argparse
 import os

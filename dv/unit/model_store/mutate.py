@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Plant one bug at a time in a copy of the model store sources and run the
-small-build unit test on each copy.
-
-The sources in rtl/ are never changed. Copies, builds and logs go to
-build/store/mutants. A mutant whose test still passes is reported as
-survived, and the script then exits non-zero.
-"""
+"""Plant one bug at a time in a copy of the model store sources and run the unit test."""
 
 import os
 import re
@@ -43,7 +37,11 @@ MUTANTS = [
     ("crc_ignored", "hbd_loader.v",
      "code_q <= crc_match ? LERR_NONE : LERR_CRC;", "code_q <= LERR_NONE;"),
     ("classes_zero_accepted", "hbd_loader.v",
-     "word0 == 32'd0 || word0 > CLASSES_V", "word0 > CLASSES_V"),
+     "(word0 == 32'd0) || (word0 > CLASSES_V)", "(word0 > CLASSES_V)"),
+    ("bases23_unchecked", "hbd_loader.v",
+     "hdr_code = bases23_bad ? LERR_CLASSES : LERR_NONE;", "hdr_code = LERR_NONE;"),
+    ("length_unchecked", "hbd_loader.v",
+     "fail_q <= (start_len != IMG_BYTES_V);", "fail_q <= 1'b0;"),
     ("inject_lane_ignored", "hbd_loader.v",
      "(inj_word[1:0] == w)", "(w == 0)"),
     ("slot_before_group", "hbd_loader.v",

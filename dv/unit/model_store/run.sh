@@ -1,7 +1,5 @@
 #!/bin/sh
-# Builds and runs the model store unit testbench for the default, small and
-# large builds from the repository root, the three in parallel, and prints
-# the summed check counts.
+# Builds and runs the model store unit testbench for the three builds from the repository root.
 set -u
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 here="$root/dv/unit/model_store"

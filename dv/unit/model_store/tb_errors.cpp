@@ -1,4 +1,4 @@
-// Failed assertions and $error calls counted by the Verilator runtime.
 #include "verilated.h"
 
+// Every $error and failed assertion counted by the Verilator runtime
 extern "C" int tb_error_count() { return Verilated::threadContextp()->errorCount(); }

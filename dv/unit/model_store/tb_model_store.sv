@@ -15,7 +15,6 @@ module tb_model_store;
   localparam int N_IMAGES = 13;
   localparam int LMEM_WORDS = (2 * SLOTS) << DEPTH;  // leaf level memory
   localparam int BANK_WORDS = TREES * ((2 << DEPTH) - 1);
-  localparam int BODY_WORDS = BANK_WORDS;
   localparam int RSP_LAT = 3;  // maintenance read latency of the lane model
   localparam int IMG_SPACING = ((IMG_BYTES >> 12) + 2) << 12;
   localparam logic [31:0] IMG_REGION = 32'h1000_0000;
@@ -546,7 +545,6 @@ module tb_model_store;
   int scrub_last_level;
   int scrub_last_lane;
   int scrub_last_addr;
-  longint scrub_last_read_at = 0;
 
   // FRAMES
   typedef struct {
@@ -688,7 +686,6 @@ module tb_model_store;
             $display("FAIL [%0d] maintenance read mask %b", cycle, mnt_req_mask);
           end
           scrub_reads++;
-          scrub_last_read_at = cycle;
           scrub_last_level = level;
           scrub_last_lane = lane;
           scrub_last_addr = addr;
@@ -981,15 +978,6 @@ module tb_model_store;
 
   task automatic clear_visited();
     sweep(SWEEP_CLEAR_VISITED);
-  endtask
-
-  task automatic check_sof_fields(int img, string tag);
-    logic [CLASSES*BASE_W-1:0] base;
-    for (int c = 0; c < CLASSES; c++) base[BASE_W*c+:BASE_W] = images[img].base[c][BASE_W-1:0];
-    check(
-        ms_sof_model_id == images[img].model_id && ms_sof_base == base
-          && int'(ms_sof_classes) == images[img].classes - 1,
-        $sformatf("%s: frame model fields of %s", tag, images[img].name));
   endtask
 
   // Record the model fields presented with the next frame start
@@ -1359,13 +1347,12 @@ module tb_model_store;
     int reads_before;
     longint timeout;
     logic [CODE_W-1:0] fixed;
-    int singles = 0;
 
     c1_on = 0;
     overrides.delete();
 
     // Single-bit test fault written by the loader into bank 0
-    w = $urandom_range(BODY_WORDS - 1);
+    w = $urandom_range(BANK_WORDS - 1);
     bit_a = $urandom_range(CODE_W - 1);
     @(negedge clk);
     reg_ecc_inj_word = 24'(w);
@@ -1460,7 +1447,7 @@ module tb_model_store;
     check(scrub_reads == reads_before, "interval 0: no reads");
 
     // Double-bit test fault, found by the scrubber and never rewritten
-    w = $urandom_range(BODY_WORDS - 1);
+    w = $urandom_range(BANK_WORDS - 1);
     bit_a = $urandom_range(CODE_W - 1);
     bit_b = (bit_a + 1 + $urandom_range(CODE_W - 2)) % CODE_W;
     @(negedge clk);
@@ -1551,7 +1538,6 @@ module tb_model_store;
     int lane;
     int slot;
     int corr_before;
-    longint timeout;
 
     c1_on = 1;
     take_snapshot();
@@ -1564,7 +1550,7 @@ module tb_model_store;
     cycles(2);
     check(frames[id].valid && frames[id].bank == 1'b0 && sof_fields_match(g0),
           "quick swap: frame on bank 0 with its fields");
-    w = $urandom_range(BODY_WORDS - 1);
+    w = $urandom_range(BANK_WORDS - 1);
     bit_a = $urandom_range(CODE_W - 1);
     @(negedge clk);
     reg_ecc_inj_word = 24'(w);
