@@ -173,7 +173,11 @@ group at one level and address (the loader writes a beat this way, and the
 scrubber uses a one-lane mask), and a read returns one lane's raw code word
 on ``mnt_rsp_*`` a fixed number of cycles later. The scorer accepts a request
 only in a cycle in which the addressed level has no evaluation, so a lane
-read always goes first.
+read always goes first. A request is taken in a cycle in which valid and
+ready are both high, and a request that was not taken may change or be
+withdrawn in the next cycle. The loader holds its own request until it is
+taken. A scrub request can be replaced by a loader request or withdrawn when
+its bank starts loading.
 
 .. list-table::
    :header-rows: 1

@@ -219,22 +219,6 @@ module hbd_scorer_checker #(
       mnt_req_mask
   ));
 
-  a_mnt_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mnt_req_valid && !mnt_req_ready |=> mnt_req_valid && $stable(
-      mnt_req_write
-  ) && $stable(
-      mnt_req_level
-  ) && $stable(
-      mnt_req_group
-  ) && $stable(
-      mnt_req_mask
-  ) && $stable(
-      mnt_req_addr
-  ) && $stable(
-      mnt_req_wdata
-  ));
-
   a_rsp_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       mnt_req_valid && mnt_req_ready && !mnt_req_write |-> ##MNT_RSP_DLY mnt_rsp_valid);
