@@ -199,9 +199,13 @@ its bank starts loading.
      - several
      - fakeregfile 128x64 tiles
    * - record buffer
-     - 144 x 128 (9 records)
-     - 1
-     - fakeregfile 128x64, 2 x 2 tiles
+     - two 54 x 128 halves (9 records of 12 stored beats, even and odd beats apart)
+     - 2
+     - fakeregfile 128x64 tiles
+
+Beats 12 to 15 of a record are always zero and are not stored. Splitting the
+even and odd beats lets a record enter the buffer in six cycles, so a frame
+result that follows a tile result in the next cycle never waits.
 
 The RAM wrappers pick each array's shape by the smallest footprint including
 the placement halo, which puts the middle node levels on tiles of the 128x64
