@@ -103,6 +103,7 @@ development machine.
 | latency L | 389 (default), 383 (small), constant | at most 600 at default | `make test` (top_*: rate), `make formal` (trigger) |
 | triggers on their exact cycle | 10 of 10 | every one | `make test` (top_*: rate) |
 | input rate | 278,525 beats in 278,525 cycles, tready never low | 4 pixels per clock | `make test` (top_*: rate) |
+| two 4096 x 4096 frames | every record and trigger equal to the model | | `dv/tb/run.sh default full4k` |
 
 ## Known issues
 
@@ -125,9 +126,13 @@ found by a test, a probe or by reasoning.
 - Coverage and the mutation campaign run outside `make ci` for now
   (`dv/coverage/run.sh`, `dv/mutants/run.sh`), and their figures are not yet
   final.
-- The two full 4096 x 4096 frames run as `dv/tb/run.sh default full4k`, outside
-  CI, and have not passed on the current build. The large build has unit
-  tests but no top-level test.
+- The two full 4096 x 4096 frames run as `dv/tb/run.sh default full4k`
+  (about 16 minutes), outside `make ci`. They passed on the current build
+  with every record and trigger matching the model and 100 % of 1,720
+  features correctly rounded, and their decision agreement with the
+  double-precision ensemble was 94.5 % of 128 tile-frames (7 disagreements,
+  each within 0.44 LSB of a threshold). The large build has unit tests but no
+  top-level test.
 - The top-level test compares `RING_WR`, `REC_INFLIGHT`, the record counters
   and `irq_o` only when the block is idle, and it cannot time a record-buffer
   overflow, so buffer-full overflow is covered only by the recorder unit
