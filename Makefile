@@ -46,5 +46,8 @@ formal:
 	@bash dv/run_test.sh formal $(BUILD_DIR)/logs/formal.log
 	@bash dv/summary.sh $(BUILD_DIR)/logs formal
 
+# SYNTHESIS AND TIMING (ASAP7, outside CI): make synth, make synth-units
+include syn/synth.mk
+
 clean:
 	rm -rf $(BUILD_DIR)

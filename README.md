@@ -105,6 +105,31 @@ development machine.
 | input rate | 278,525 beats in 278,525 cycles, tready never low | 4 pixels per clock | `make test` (top_*: rate) |
 | two 4096 x 4096 frames | every record and trigger equal to the model | | `dv/tb/run.sh default full4k` |
 
+## Synthesis
+
+`make synth-units` synthesizes each unit alone through the OpenROAD flow's
+synthesis step with the ASAP7 macros (`-DHBD_ASAP7`) and times the unplaced
+netlist at the slow corner with `syn/constraint.sdc` (2,778 ps clock, port
+delays). `make synth` does the same for the whole default build. Worst setup
+slack of the units that finished, at the default build:
+
+| unit | cells | flops | macros | worst slack (ps) |
+|---|---:|---:|---:|---:|
+| hbd_ingress | 3,779 | 1,012 | 0 | 966 |
+| hbd_moments | 59,025 | 9,322 | 0 | 615 |
+| hbd_mul_wide 43x52 | 14,755 | 834 | 0 | 1,263 |
+| hbd_div 88/87 | 40,871 | 10,607 | 0 | 1,517 |
+| hbd_log2 | 16,313 | 1,633 | 0 | 1,477 |
+| hbd_features (with history) | 97,989 | 19,256 | 15 | 1,169 |
+| hbd_tree_lane | 13,842 | 594 | 19 | 1,283 |
+| hbd_ensemble | 30,003 | 5,537 | 0 | 838 |
+| hbd_model_store | 9,506 | 1,592 | 0 | 1,360 |
+| hbd_recorder | 14,419 | 2,754 | 4 | 1,054 |
+| hbd_regs | 11,565 | 2,068 | 0 | 997 |
+| hbd_crc32 | 1,461 | 32 | 0 | 1,499 |
+
+These figures are before placement, buffering and clock-tree synthesis.
+
 ## Known issues
 
 Each item is a missed target, a check that is not yet run, or a weakness
@@ -118,14 +143,17 @@ found by a test, a probe or by reasoning.
   threshold and the features are 100 % correctly rounded, so the gap comes
   from the 24-bit feature format. The test is listed in
   `dv/known_failures.txt`.
-- Timing at 360 MHz is measured only on synthesized, unplaced units at the
-  slow corner (`syn/synth.mk`). The scorer and the full design did not finish
-  synthesis in the flow, so the whole block's slack and its cell, flop and
-  macro counts are not known. `make pnr` (layout, both corners, gate-level
-  simulation) has not been run.
-- Coverage and the mutation campaign run outside `make ci` for now
-  (`dv/coverage/run.sh`, `dv/mutants/run.sh`), and their figures are not yet
-  final.
+- Timing at 360 MHz is measured only on synthesized, unplaced units. The
+  full design (`make synth`) and the scorer did not finish synthesis in the
+  flow with its default memory limit, so the whole block's slack and its cell,
+  flop and macro counts are not known. A scorer run with a raised memory
+  limit showed -5.8 ns on the unbuffered fan-out of the issue valid into the
+  322 lane memories, which needs buffering or a registered copy per lane and
+  a placed run to judge. `make pnr` (layout at both corners and gate-level
+  simulation) does not exist yet.
+- Code coverage (target 90 % of lines and branches) and the mutation campaign
+  (30 one-line faults) have not been run to completion, so neither is part of
+  `make ci` and no figure is claimed.
 - The two full 4096 x 4096 frames run as `dv/tb/run.sh default full4k`
   (about 16 minutes), outside `make ci`. They passed on the current build
   with every record and trigger matching the model and 100 % of 1,720
