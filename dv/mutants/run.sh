@@ -1,0 +1,306 @@
+#!/bin/bash
+# Usage: dv/mutants/run.sh [--check] [ID ...]   (no ID takes every row)
+# --check only applies each row to a scratch copy and reports the line.
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root"
+
+table=dv/mutants/mutants.tsv
+out=build/mutants
+jobs_max=${MUTANT_JOBS:-$(($(nproc) / 2))}
+[ "$jobs_max" -ge 1 ] || jobs_max=1
+limit=${MUTANT_TIMEOUT:-1200} # wall-clock seconds per test run
+check=0
+if [ "${1:-}" = --check ]; then
+  check=1
+  shift
+fi
+wanted=" $* "
+start_all=$(date +%s)
+
+fail() {
+  echo "$1"
+  echo "0 passed, 1 failed"
+  exit 1
+}
+
+# TABLE
+ids=()
+declare -A file line class old new test mark
+while IFS=$'\t' read -r c_id c_file c_line c_class c_old c_new c_test c_mark extra; do
+  case "$c_id" in '#'* | 'id '* | '') continue ;; esac
+  if [ -z "$c_mark" ] || [ -n "${extra:-}" ]; then
+    fail "row $c_id of $table does not have exactly eight fields"
+  fi
+  if [ "$wanted" != "  " ] && [[ "$wanted" != *" $c_id "* ]]; then
+    continue
+  fi
+  ids+=("$c_id")
+  file[$c_id]=$c_file
+  line[$c_id]=$c_line
+  class[$c_id]=$c_class
+  old[$c_id]=$c_old
+  new[$c_id]=$c_new
+  test[$c_id]=$c_test
+  mark[$c_id]=$c_mark
+done <"$table"
+[ ${#ids[@]} -gt 0 ] || fail "no rows selected from $table"
+draw=$(sed -n 's/^#.* commit \([0-9a-f]\{40\}\).*/\1/p' "$table" | head -n 1)
+[ -n "$draw" ] || fail "$table names no draw commit"
+git cat-file -e "$draw^{commit}" 2>/dev/null || fail "draw commit $draw is not in this clone"
+
+# SNAPSHOT
+# Every run works on one copy of the tracked files, so edits made to the tree
+# while the campaign runs do not reach it.
+rm -rf "$out/src" "$out/run" "$out/logs"
+mkdir -p "$out/src" "$out/run" "$out/logs"
+git ls-files -z | grep -zv '^build/' | xargs -0 cp --parents -t "$out/src" ||
+  fail "could not copy the tracked files to $out/src"
+
+# Follows the drawn line from the draw commit to the copy through the diff of
+# the file, so a row survives edits elsewhere in the file but never lands on
+# another line. Prints the line it changed, or fails when the drawn line was
+# edited or the old text is not on it exactly once.
+apply() {
+  local path=$1 rel=$2 drawn=$3 at
+  git cat-file -e "$draw:$rel" 2>/dev/null || return 1
+  at=$(git show "$draw:$rel" | diff - "$path" | awk -v at="$drawn" '
+    /^[0-9]+(,[0-9]+)?[acd][0-9]+(,[0-9]+)?$/ {
+      match($0, /[acd]/)
+      kind = substr($0, RSTART, 1)
+      n = split(substr($0, 1, RSTART - 1), o, ",")
+      o1 = o[1] + 0; o2 = (n > 1 ? o[2] : o[1]) + 0
+      n = split(substr($0, RSTART + 1), q, ",")
+      q1 = q[1] + 0; q2 = (n > 1 ? q[2] : q[1]) + 0
+      if (kind == "a") { if (o1 < at) shift += q2 - q1 + 1; next }
+      if (at >= o1 && at <= o2) { edited = 1; exit }
+      if (o2 < at) shift += (kind == "c" ? q2 - q1 + 1 : 0) - (o2 - o1 + 1)
+    }
+    END { print edited ? -1 : at + shift }')
+  [ "$at" -gt 0 ] || return 1
+  OLD=$4 NEW=$5 awk -v at="$at" -v dest="$path.mutant" '
+    { text[NR] = $0 }
+    END {
+      old = ENVIRON["OLD"]; new = ENVIRON["NEW"]; line = text[at]
+      i = index(line, old)
+      if (i == 0 || index(substr(line, i + length(old)), old) > 0) exit 1
+      text[at] = substr(line, 1, i - 1) new substr(line, i + length(old))
+      for (i = 1; i <= NR; i++) print text[i] > dest
+      print at
+    }' "$path" && mv "$path.mutant" "$path"
+}
+
+# Kill rules: a build error or a wall-clock time-out is never a kill; a
+# non-zero exit, a non-zero failed count or an assertion error is.
+judge() {
+  local dir=$1 log=$2 rc=$3 result fails
+  if find "$dir/build" -name 'build*.log' -exec grep -l '%Error' {} + 2>/dev/null | grep -q .; then
+    echo build-error
+    return
+  fi
+  if [ "$rc" -eq 124 ]; then
+    echo timeout
+    return
+  fi
+  if [ "$rc" -eq 137 ]; then
+    echo aborted
+    return
+  fi
+  result=$(grep -E '[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
+  fails=$(echo "$result" | sed -n 's/.* \([0-9][0-9]*\) failed$/\1/p')
+  if [ "$rc" -ne 0 ] || { [ -n "$fails" ] && [ "$fails" -ne 0 ]; } ||
+    grep -q -E '%Error|Assertion failed' "$log"; then
+    echo killed
+  elif [ -z "$result" ]; then
+    echo no-result
+  else
+    echo survived
+  fi
+}
+
+# A simulation that has printed an assertion or runtime error has killed its
+# mutant, so the rest of the test is not run.
+runtime_error() {
+  local dir=$1 log=$2
+  if find "$dir/build" -name 'build*.log' -exec grep -l '%Error' {} + 2>/dev/null | grep -q .; then
+    return 1
+  fi
+  find "$dir/build" \( -name 'run*.log' -o -name 'sim.log' \) -exec grep -l -E '\[[0-9]+\] %(Error|Fatal)' {} + 2>/dev/null | grep -q . ||
+    grep -q -E '\[[0-9]+\] %(Error|Fatal)' "$log"
+}
+
+# One job: NAME KIND (base, mutant or proof), with the row id for the last two.
+job() {
+  local name=$1 kind=$2 id=${3:-} dir=$out/run/$1 log=$out/logs/$1.log
+  local begin rc at=- verdict cmd proof pid early
+  begin=$(date +%s)
+  cp -a "$out/src" "$dir"
+  if [ "$kind" = base ]; then
+    cmd=${base_cmd[$name]}
+  else
+    cmd=${test[$id]}
+    if ! at=$(apply "$dir/${file[$id]}" "${file[$id]}" "${line[$id]}" "${old[$id]}" "${new[$id]}"); then
+      echo "$id: drawn line ${file[$id]}:${line[$id]} was edited since the draw, or its old text is not on it exactly once" >"$log"
+      echo "apply-error - 0" >"$out/logs/$name.status"
+      rm -rf "$dir"
+      return
+    fi
+  fi
+  if [ "$kind" = proof ]; then
+    # The proof compares the snapshot's file (gold) with the mutated copy (gate).
+    proof=${mark[$id]#equivalent }
+    mkdir -p "$dir/build/mutants/gold/$(dirname "${file[$id]}")"
+    cp "$out/src/${file[$id]}" "$dir/build/mutants/gold/${file[$id]}"
+    (cd "$dir" && timeout "$limit" eqy -f "$proof" -d "build/mutants/eqy" </dev/null) >"$log" 2>&1
+    rc=$?
+    if [ "$rc" -eq 0 ] && grep -q 'Successfully proved designs equivalent' "$log"; then
+      verdict=equivalent
+    else
+      verdict=proof-failed
+    fi
+  else
+    (cd "$dir" && exec timeout "$limit" bash -c "$cmd" </dev/null) >"$log" 2>&1 &
+    pid=$!
+    early=0
+    while kill -0 "$pid" 2>/dev/null; do
+      sleep 2
+      if [ "$kind" = mutant ] && runtime_error "$dir" "$log"; then
+        early=1
+        kill -TERM "$pid" 2>/dev/null
+        break
+      fi
+    done
+    wait "$pid"
+    rc=$?
+    if [ "$kind" = base ]; then
+      verdict=unclean
+      if [ "$(judge "$dir" "$log" "$rc")" = survived ] && ! runtime_error "$dir" "$log"; then
+        verdict=clean
+      fi
+    elif [ $early = 1 ]; then
+      echo "stopped after the first runtime error" >>"$log"
+      verdict=killed
+    else
+      verdict=$(judge "$dir" "$log" "$rc")
+    fi
+  fi
+  echo "$verdict $at $(($(date +%s) - begin))" >"$out/logs/$name.status"
+  [ "${MUTANT_KEEP:-0}" = 1 ] || rm -rf "$dir"
+}
+
+if [ $check = 1 ]; then
+  bad=0
+  for id in "${ids[@]}"; do
+    scratch=$out/run/check/${file[$id]}
+    mkdir -p "$(dirname "$scratch")"
+    cp "$out/src/${file[$id]}" "$scratch"
+    if at=$(apply "$scratch" "${file[$id]}" "${line[$id]}" "${old[$id]}" "${new[$id]}"); then
+      echo "$id ${file[$id]}:$at (drawn at ${line[$id]}): $(sed -n "${at}p" "$scratch" | sed 's/^ *//')"
+    else
+      echo "$id ${file[$id]}:${line[$id]}: drawn line edited since the draw, or old text not on it exactly once"
+      bad=$((bad + 1))
+    fi
+  done
+  rm -rf "$out/run/check"
+  echo "$((${#ids[@]} - bad)) passed, $bad failed"
+  [ $bad -eq 0 ]
+  exit
+fi
+
+launch() {
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do sleep 1; done
+  "$@" &
+}
+
+# RUNS
+# Each test first runs once on the unmutated copy. A kill counts only when
+# that baseline passes.
+declare -A base_of base_cmd
+n_base=0
+for id in "${ids[@]}"; do
+  [[ "${mark[$id]}" == equivalent* ]] && continue
+  cmd=${test[$id]}
+  for name in "${!base_cmd[@]}"; do
+    [ "${base_cmd[$name]}" = "$cmd" ] && base_of[$id]=$name
+  done
+  if [ -z "${base_of[$id]:-}" ]; then
+    n_base=$((n_base + 1))
+    name=$(printf 'base%02d' $n_base)
+    base_cmd[$name]=$cmd
+    base_of[$id]=$name
+  fi
+done
+for name in $(printf '%s\n' "${!base_cmd[@]}" | sort); do
+  launch job "$name" base
+done
+for id in "${ids[@]}"; do
+  if [[ "${mark[$id]}" == equivalent* ]]; then
+    launch job "$id" proof "$id"
+  else
+    launch job "$id" mutant "$id"
+  fi
+done
+wait
+
+# SUMMARY
+for name in $(printf '%s\n' "${!base_cmd[@]}" | sort); do
+  read -r verdict _ secs <"$out/logs/$name.status" 2>/dev/null || verdict=missing
+  if [ "$verdict" != clean ]; then
+    echo "baseline $name ($verdict, see $out/logs/$name.log): ${base_cmd[$name]}"
+  fi
+done
+
+killed=0
+survived=0
+waived=0
+equivalent=0
+broken=0
+passed=0
+failed=0
+printf '%s\t%s\t%s\t%s\t%s\n' id verdict line seconds table >"$out/results.tsv"
+for id in "${ids[@]}"; do
+  verdict=missing
+  at=-
+  secs=0
+  read -r verdict at secs <"$out/logs/$id.status" 2>/dev/null
+  base=${base_of[$id]:-}
+  if [ -n "$base" ] && [ "$verdict" = killed ]; then
+    read -r bverdict _ <"$out/logs/$base.status" 2>/dev/null || bverdict=missing
+    [ "$bverdict" = clean ] || verdict=baseline-failed
+  fi
+  case "$verdict" in
+    killed)
+      killed=$((killed + 1))
+      passed=$((passed + 1))
+      ;;
+    equivalent) equivalent=$((equivalent + 1)) ;;
+    survived)
+      if [[ "${mark[$id]}" == "waived: "?* ]]; then
+        verdict=waived
+        waived=$((waived + 1))
+      else
+        survived=$((survived + 1))
+        failed=$((failed + 1))
+      fi
+      ;;
+    *)
+      broken=$((broken + 1))
+      failed=$((failed + 1))
+      ;;
+  esac
+  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$verdict" "$at" "$secs" "${mark[$id]}" >>"$out/results.tsv"
+  note=""
+  recorded=${mark[$id]%% *}
+  [ "$verdict" != "${recorded%:}" ] && note=" (table: ${mark[$id]})"
+  printf '%s %-9s %s:%s %s, %s s: %s%s\n' "$id" "${class[$id]}" "${file[$id]}" "$at" \
+    "${test[$id]}" "$secs" "$verdict" "$note"
+done
+
+if [ $waived -gt 2 ]; then
+  echo "more than two survivors are waived"
+  failed=$((failed + waived - 2))
+fi
+echo "killed $killed, survived $survived, waived $waived, equivalent $equivalent, not judged $broken"
+echo "wall time $(($(date +%s) - start_all)) s with $jobs_max jobs"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
