@@ -12,7 +12,7 @@ UNIT_TESTS := wrappers mul_wide div log2 moments features lane ensemble trigger 
 TOP_TESTS  := model stimulus top_small top_default
 TESTS      := $(UNIT_TESTS) $(TOP_TESTS)
 
-.PHONY: ci lint elab test formal clean $(addprefix lint-,$(BUILDS)) $(addprefix test-,$(TESTS))
+.PHONY: ci lint elab test formal mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix test-,$(TESTS))
 
 ci: lint elab test formal
 
@@ -45,6 +45,10 @@ formal:
 	@mkdir -p $(BUILD_DIR)/logs
 	@bash dv/run_test.sh formal $(BUILD_DIR)/logs/formal.log
 	@bash dv/summary.sh $(BUILD_DIR)/logs formal
+
+# MUTANTS (deliberate test bugs on copies, outside CI)
+mutants:
+	bash dv/mutants/run.sh
 
 # SYNTHESIS AND TIMING (ASAP7, outside CI): make synth, make synth-units
 include syn/synth.mk

@@ -151,9 +151,13 @@ found by a test, a probe or by reasoning.
   322 lane memories, which needs buffering or a registered copy per lane and
   a placed run to judge. `make pnr` (layout at both corners and gate-level
   simulation) does not exist yet.
-- Code coverage (target 90 % of lines and branches) and the mutation campaign
-  (30 one-line faults) have not been run to completion, so neither is part of
-  `make ci` and no figure is claimed.
+- Code coverage (target 90 % of lines and branches) has not been run to
+  completion, is not part of `make ci` and no figure is claimed.
+- The mutation campaign (`make mutants`, 30 deliberate one-line faults applied
+  to copies, outside `make ci` because it takes about an hour of CPU) killed
+  28. Mutant m16 in `hbd_regs` (the ring-configuration pulse one cycle early)
+  survives and needs a new register test. Mutant m14 in `hbd_moments` is
+  waived as equivalent by reasoning, because eqy did not finish on it.
 - The two full 4096 x 4096 frames run as `dv/tb/run.sh default full4k`
   (about 16 minutes), outside `make ci`. They passed on the current build
   with every record and trigger matching the model and 100 % of 1,720
