@@ -6,15 +6,20 @@ load_design 1_synth.odb 1_synth.sdc
 set sta_recovery_removal_checks_enabled 0
 
 # COUNTS
+# all_registers also returns the clocked macros, so flops are counted from
+# the masters instead.
 set cells 0
 set macros 0
+set flops 0
 foreach inst [[ord::get_db_block] getInsts] {
   incr cells
-  if {[[$inst getMaster] isBlock]} {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
     incr macros
+  } elseif {[$master isSequential]} {
+    incr flops
   }
 }
-set flops [llength [all_registers -cells]]
 
 # REPORTS
 report_checks -path_delay max -corner WC -group_path_count 5 -format full \
