@@ -12,7 +12,7 @@ UNIT_TESTS := wrappers mul_wide div log2 moments features lane ensemble trigger 
 TOP_TESTS  := model stimulus top_small top_default
 TESTS      := $(UNIT_TESTS) $(TOP_TESTS)
 
-.PHONY: ci lint elab test formal mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix test-,$(TESTS))
+.PHONY: ci lint elab test formal coverage mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix test-,$(TESTS))
 
 ci: lint elab test formal
 
@@ -45,6 +45,10 @@ formal:
 	@mkdir -p $(BUILD_DIR)/logs
 	@bash dv/run_test.sh formal $(BUILD_DIR)/logs/formal.log
 	@bash dv/summary.sh $(BUILD_DIR)/logs formal
+
+# COVERAGE (outside CI)
+coverage:
+	bash dv/coverage/run.sh
 
 # MUTANTS (deliberate test bugs on copies, outside CI)
 mutants:

@@ -151,8 +151,16 @@ found by a test, a probe or by reasoning.
   322 lane memories, which needs buffering or a registered copy per lane and
   a placed run to judge. `make pnr` (layout at both corners and gate-level
   simulation) does not exist yet.
-- Code coverage (target 90 % of lines and branches) has not been run to
-  completion, is not part of `make ci` and no figure is claimed.
+- Code coverage (`make coverage`, about 11 minutes, outside `make ci`)
+  reached 99.9 % of lines and 99.7 % of branches over the unit and top-level
+  CI tests, with 15 exclusions listed with reasons in
+  `dv/coverage/exclusions.txt`. Verilator puts no coverage point on
+  continuous assignments, so about 1,000 `assign` statements (all of
+  `hbd_top.v` and `hbd_tree_lane.v`) are not measured, and toggle, expression
+  and FSM coverage were not run. Two injector arms (the feature queue refusing
+  an injected frame-start or frame-end token) are reachable only in a build
+  slower than 16 slots per tile, which the top-level testbench does not run.
+  None of the customer's corner cases has a cover property yet.
 - The mutation campaign (`make mutants`, 30 deliberate one-line faults applied
   to copies, outside `make ci` because it takes about an hour of CPU) killed
   28. Mutant m16 in `hbd_regs` (the ring-configuration pulse one cycle early)
