@@ -115,18 +115,19 @@ slack of the units that finished, at the default build:
 
 | unit | cells | flops | macros | worst slack (ps) |
 |---|---:|---:|---:|---:|
-| hbd_ingress | 3,779 | 1,012 | 0 | 966 |
+| hbd_ingress | 3,723 | 1,014 | 0 | 961 |
 | hbd_moments | 59,025 | 9,322 | 0 | 615 |
 | hbd_mul_wide 43x52 | 14,755 | 834 | 0 | 1,263 |
 | hbd_div 88/87 | 40,871 | 10,607 | 0 | 1,517 |
 | hbd_log2 | 16,313 | 1,633 | 0 | 1,477 |
-| hbd_features (with history) | 97,989 | 19,256 | 15 | 1,169 |
-| hbd_tree_lane | 13,842 | 594 | 19 | 1,283 |
-| hbd_ensemble | 30,003 | 5,537 | 0 | 838 |
-| hbd_model_store | 9,506 | 1,592 | 0 | 1,360 |
-| hbd_recorder | 14,419 | 2,754 | 4 | 1,054 |
+| hbd_features (with history) | 97,115 | 19,240 | 15 | 1,235 |
+| hbd_tree_lane | 13,842 | 575 | 19 | 1,283 |
+| hbd_ensemble | 30,267 | 5,537 | 0 | 851 |
+| hbd_model_store | 9,427 | 1,592 | 0 | 1,308 |
+| hbd_recorder | 14,419 | 2,750 | 4 | 1,054 |
 | hbd_regs | 11,565 | 2,068 | 0 | 997 |
 | hbd_crc32 | 1,461 | 32 | 0 | 1,499 |
+| hbd_scorer | refused by synthesis | | | |
 
 These figures are before placement, buffering and clock-tree synthesis.
 
@@ -143,13 +144,19 @@ found by a test, a probe or by reasoning.
   threshold and the features are 100 % correctly rounded, so the gap comes
   from the 24-bit feature format. The test is listed in
   `dv/known_failures.txt`.
-- Timing at 360 MHz is measured only on synthesized, unplaced units. The
-  full design (`make synth`) and the scorer did not finish synthesis in the
-  flow with its default memory limit, so the whole block's slack and its cell,
-  flop and macro counts are not known. A scorer run with a raised memory
-  limit showed -5.8 ns on the unbuffered fan-out of the issue valid into the
-  322 lane memories, which needs buffering or a registered copy per lane and
-  a placed run to judge. `make pnr` (layout at both corners and gate-level
+- Timing at 360 MHz is measured only on synthesized, unplaced netlists.
+  `make synth` and `make synth-hbd_scorer` fail, because the flow infers the
+  scorer's per-level vector chain (`sc_vec`, 6,400 bits) as a memory over its
+  4,096-bit limit. It is a register chain with constant indices and must be
+  written as one register per level. With the limit raised for diagnosis
+  only, the full design has 470,416 cells, 64,789 flops and 341 macros, and
+  fails by 5.8 ns. All 896 violating endpoints are level-4 and level-5 lane
+  memory address pins. Synthesis merged the 16 lanes' identical address
+  muxes into one gate per bit that drives 256 macro pins. Every other path
+  has at least 583 ps of slack. Placement did not finish in 62 minutes on the
+  scorer, so whether buffering closes this is unknown. The likely fix is to
+  register the address per lane and keep the copies apart. Full synthesis
+  takes about 40 minutes. `make pnr` (layout at both corners and gate-level
   simulation) does not exist yet.
 - Code coverage (`make coverage`, about 11 minutes, outside `make ci`)
   reached 99.9 % of lines and 99.7 % of branches over the unit and top-level
