@@ -114,7 +114,7 @@ for top in default small; do
     -f "rtl/build_$top.f" -y rtl \
     dv/tb/hbd_tb_pkg.sv dv/tb/hbd_tb_axi_rd_mem.sv dv/tb/hbd_tb_axi_wr_mem.sv dv/tb/tb_top.sv \
     $binds \
-    dv/tb/tb_env.cpp dv/tb/tb_tests.cpp dv/model/hbd_ref_*.c \
+    dv/tb/tb_*.cpp dv/model/hbd_ref_*.c \
     -CFLAGS "-O2 -std=c++20 -I$root/dv/model -I$root/sw -I$root/dv/tb" \
     -LDFLAGS -lquadmath
 done
