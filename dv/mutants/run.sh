@@ -45,9 +45,6 @@ while IFS=$'\t' read -r c_id c_file c_line c_class c_old c_new c_test c_mark ext
   mark[$c_id]=$c_mark
 done <"$table"
 [ ${#ids[@]} -gt 0 ] || fail "no rows selected from $table"
-draw=$(sed -n 's/^#.* commit \([0-9a-f]\{40\}\).*/\1/p' "$table" | head -n 1)
-[ -n "$draw" ] || fail "$table names no draw commit"
-git cat-file -e "$draw^{commit}" 2>/dev/null || fail "draw commit $draw is not in this clone"
 
 # SNAPSHOT
 # Every run works on one copy of the tracked files, so edits made to the tree
@@ -57,33 +54,18 @@ mkdir -p "$out/src" "$out/run" "$out/logs"
 git ls-files -z | grep -zv '^build/' | xargs -0 cp --parents -t "$out/src" ||
   fail "could not copy the tracked files to $out/src"
 
-# Follows the drawn line from the draw commit to the copy through the diff of
-# the file, so a row survives edits elsewhere in the file but never lands on
-# another line. Prints the line it changed, or fails when the drawn line was
-# edited or the old text is not on it exactly once.
+# Changes the row's line of the copy. Fails when the old text is not on that
+# line exactly once, so a row whose line moved is reported, never skipped or
+# applied elsewhere.
 apply() {
-  local path=$1 rel=$2 drawn=$3 at
-  git cat-file -e "$draw:$rel" 2>/dev/null || return 1
-  at=$(git show "$draw:$rel" | diff - "$path" | awk -v at="$drawn" '
-    /^[0-9]+(,[0-9]+)?[acd][0-9]+(,[0-9]+)?$/ {
-      match($0, /[acd]/)
-      kind = substr($0, RSTART, 1)
-      n = split(substr($0, 1, RSTART - 1), o, ",")
-      o1 = o[1] + 0; o2 = (n > 1 ? o[2] : o[1]) + 0
-      n = split(substr($0, RSTART + 1), q, ",")
-      q1 = q[1] + 0; q2 = (n > 1 ? q[2] : q[1]) + 0
-      if (kind == "a") { if (o1 < at) shift += q2 - q1 + 1; next }
-      if (at >= o1 && at <= o2) { edited = 1; exit }
-      if (o2 < at) shift += (kind == "c" ? q2 - q1 + 1 : 0) - (o2 - o1 + 1)
-    }
-    END { print edited ? -1 : at + shift }')
-  [ "$at" -gt 0 ] || return 1
-  OLD=$4 NEW=$5 awk -v at="$at" -v dest="$path.mutant" '
+  local path=$1 at=$2
+  [ -f "$path" ] || return 1
+  OLD=$3 NEW=$4 awk -v at="$at" -v dest="$path.mutant" '
     { text[NR] = $0 }
     END {
       old = ENVIRON["OLD"]; new = ENVIRON["NEW"]; line = text[at]
       i = index(line, old)
-      if (i == 0 || index(substr(line, i + length(old)), old) > 0) exit 1
+      if (at < 1 || at > NR || i == 0 || index(substr(line, i + length(old)), old) > 0) exit 1
       text[at] = substr(line, 1, i - 1) new substr(line, i + length(old))
       for (i = 1; i <= NR; i++) print text[i] > dest
       print at
@@ -139,8 +121,8 @@ job() {
     cmd=${base_cmd[$name]}
   else
     cmd=${test[$id]}
-    if ! at=$(apply "$dir/${file[$id]}" "${file[$id]}" "${line[$id]}" "${old[$id]}" "${new[$id]}"); then
-      echo "$id: drawn line ${file[$id]}:${line[$id]} was edited since the draw, or its old text is not on it exactly once" >"$log"
+    if ! at=$(apply "$dir/${file[$id]}" "${line[$id]}" "${old[$id]}" "${new[$id]}"); then
+      echo "$id: old text not found exactly once at ${file[$id]}:${line[$id]}" >"$log"
       echo "apply-error - 0" >"$out/logs/$name.status"
       rm -rf "$dir"
       return
@@ -193,11 +175,11 @@ if [ $check = 1 ]; then
   for id in "${ids[@]}"; do
     scratch=$out/run/check/${file[$id]}
     mkdir -p "$(dirname "$scratch")"
-    cp "$out/src/${file[$id]}" "$scratch"
-    if at=$(apply "$scratch" "${file[$id]}" "${line[$id]}" "${old[$id]}" "${new[$id]}"); then
-      echo "$id ${file[$id]}:$at (drawn at ${line[$id]}): $(sed -n "${at}p" "$scratch" | sed 's/^ *//')"
+    cp "$out/src/${file[$id]}" "$scratch" 2>/dev/null
+    if [ -f "$scratch" ] && at=$(apply "$scratch" "${line[$id]}" "${old[$id]}" "${new[$id]}"); then
+      echo "$id ${file[$id]}:$at: $(sed -n "${at}p" "$scratch" | sed 's/^ *//')"
     else
-      echo "$id ${file[$id]}:${line[$id]}: drawn line edited since the draw, or old text not on it exactly once"
+      echo "$id ${file[$id]}:${line[$id]}: FAIL old text not found exactly once on this line"
       bad=$((bad + 1))
     fi
   done
