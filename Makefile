@@ -1,6 +1,6 @@
 # Herberton-BDT build, lint and test entry points.
 
-BUILDS    ?= default small large
+BUILDS    ?= default small middle large
 BUILD_DIR ?= build
 NPROC     := $(shell nproc)
 VERILATOR ?= verilator
@@ -9,12 +9,28 @@ YOSYS     ?= yosys
 
 # Unit and top-level tests, each a script that ends with "N passed, M failed"
 UNIT_TESTS := wrappers mul_wide div log2 moments features lane ensemble trigger trigger_env model_store regs recorder
-TOP_TESTS  := model stimulus top_small top_default
+TOP_TESTS  := model stimulus top_small top_default top_middle top_large
 TESTS      := $(UNIT_TESTS) $(TOP_TESTS)
 
 .PHONY: ci lint elab test formal coverage mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix test-,$(TESTS))
 
-ci: lint elab test formal
+# CI
+# Every part runs to its end and leaves a log in build/logs, then one summary
+# gives the verdicts and the closing "N passed, M failed" line. Coverage and
+# mutants run their own job pools, so they get a share of the cores here and
+# start first because they take longest.
+CI_PARTS := coverage mutants top_large top_default top_middle top_small \
+  $(filter-out top_%,$(TESTS)) $(addprefix lint-,$(BUILDS)) elab formal
+
+ci:
+	@mkdir -p $(BUILD_DIR)/logs
+	@$(MAKE) --no-print-directory -k $(addprefix run-,$(CI_PARTS)) \
+	  COVERAGE_JOBS=$${COVERAGE_JOBS:-3} MUTANT_JOBS=$${MUTANT_JOBS:-3} TB_JOBS=$${TB_JOBS:-4} || true
+	@bash dv/summary.sh $(BUILD_DIR)/logs $(CI_PARTS)
+
+run-%:
+	@mkdir -p $(BUILD_DIR)/logs
+	@bash dv/run_test.sh $* $(BUILD_DIR)/logs/$*.log
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
@@ -46,11 +62,11 @@ formal:
 	@bash dv/run_test.sh formal $(BUILD_DIR)/logs/formal.log
 	@bash dv/summary.sh $(BUILD_DIR)/logs formal
 
-# COVERAGE (outside CI)
+# COVERAGE (fails below 90 % of lines or branches, or on a cover point not hit)
 coverage:
 	bash dv/coverage/run.sh
 
-# MUTANTS (deliberate test bugs on copies, outside CI)
+# MUTANTS (deliberate test bugs on copies)
 mutants:
 	bash dv/mutants/run.sh
 
