@@ -1,5 +1,5 @@
 #!/bin/bash
-# Usage: dv/tb/run.sh BUILD [TEST ...]   (BUILD is default or small)
+# Usage: dv/tb/run.sh BUILD [TEST ...]   (BUILD is default, small, middle or large)
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
@@ -7,7 +7,13 @@ cd "$root"
 build=${1:-small}
 shift || true
 ci_tests="main accuracy stress reset corners glitch history review_empty review_inject review_store \
-review_geometry scrub recorder_t64 recorder_overflow recorder_error store_errors store_blanking rate"
+review_geometry scrub recorder_t64 recorder_overflow recorder_error store_errors store_blanking rate \
+records_hold"
+# The middle and large builds run a short set, which covers their parameters
+# at the top level without repeating every case of the default build.
+case $build in
+  middle | large) ci_tests="main reset glitch rate records_hold" ;;
+esac
 tests=${*:-$ci_tests}
 
 flist=rtl/build_$build.f
@@ -48,7 +54,7 @@ fi
 
 # BUILD
 binds=$(ls dv/bind/*.sv)
-verilator --binary --timing --assert -j 0 -Wno-fatal --timescale 1ps/1ps \
+verilator --binary --timing --assert -j "${TB_JOBS:-0}" -Wno-fatal --timescale 1ps/1ps \
   --x-initial unique --x-assign unique \
   --top-module tb_top --Mdir "$obj" -o Vtb_top \
   -f "$flist" \
