@@ -10,6 +10,10 @@
 
 using namespace tb;
 
+namespace tb_records {
+void test_records_hold();
+}
+
 namespace {
 
 // MEMORY MAP OF THE TESTS
@@ -237,7 +241,11 @@ void wait_ended(int tag) {
 bool small_build() { return build.tile_max == 64; }
 
 std::string case_name(const std::string &suffix) {
-  return std::string(small_build() ? "top_small_" : "top_default_") + suffix;
+  const char *prefix = small_build()              ? "top_small_"
+                       : build.tile_max == 256  ? "top_middle_"
+                       : build.tile_max == 1024 ? "top_large_"
+                                                : "top_default_";
+  return prefix + suffix;
 }
 
 int frame_index(const Case &c, const std::string &kind) {
@@ -1137,6 +1145,7 @@ struct Registrar {
     register_test("store_blanking", 3000000, test_store_blanking);
     register_test("rate", 4000000, test_rate);
     register_test("full4k", 20000000, test_full4k);
+    register_test("records_hold", 3000000, tb_records::test_records_hold);
   }
 } registrar;
 
