@@ -1,4 +1,4 @@
-// AXI4 write slave on the testbench memory with random ready, latency and error responses.
+// AXI4 write slave on the testbench memory with random ready, latency, error responses and channel holds.
 module hbd_tb_axi_wr_mem (
     input  logic         clk,
     input  logic         rst_n,
@@ -18,6 +18,14 @@ module hbd_tb_axi_wr_mem (
 
   import hbd_tb_pkg::*;
 
+  // Bit 0 holds AWREADY low, bit 1 WREADY, bit 2 BVALID, for as long as the test asks.
+  import "DPI-C" context function int tb_wr_hold();
+
+  localparam int HOLD_AW = 0;
+  localparam int HOLD_W = 1;
+  localparam int HOLD_B = 2;
+
+  int     hold;
   int     addr_queue[$];  // accepted write addresses awaiting a response
   int     data_done;  // complete write bursts awaiting a response
   bit     response_due;
@@ -38,7 +46,8 @@ module hbd_tb_axi_wr_mem (
       bresp <= 2'b00;
       bid <= 4'd0;
     end else begin
-      now = now + 1;
+      now  = now + 1;
+      hold = tb_wr_hold();
 
       // ADDRESS AND DATA
       // Data is taken before its address too, as the master may send it first.
@@ -54,7 +63,7 @@ module hbd_tb_axi_wr_mem (
         response_due = 1'b1;
         response_at  = now + longint'(tb_wr_latency());
       end
-      if (response_due && now >= response_at && (!bvalid || bready)) begin
+      if (response_due && now >= response_at && !hold[HOLD_B] && (!bvalid || bready)) begin
         int resp;
         resp = tb_mem_wburst(addr_queue.pop_front());
         bvalid <= 1'b1;
@@ -63,8 +72,10 @@ module hbd_tb_axi_wr_mem (
         response_due = 1'b0;
       end
 
-      awready <= tb_ready(CH_AW);
-      wready  <= tb_ready(CH_W);
+      // The random draw is taken in every cycle, so a hold leaves the
+      // sequence of the other tests unchanged.
+      awready <= tb_ready(CH_AW) && !hold[HOLD_AW];
+      wready  <= tb_ready(CH_W) && !hold[HOLD_W];
     end
   end
 
