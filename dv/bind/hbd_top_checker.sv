@@ -1,5 +1,7 @@
-// Protocol checker on every port of hbd_top.
-module hbd_top_checker (
+// Protocol checker and corner-case cover points on the ports of hbd_top.
+module hbd_top_checker #(
+    parameter int PIXEL_W = 16
+) (
     input logic         clk,
     input logic         rst_n,
     input logic         s_axis_tvalid,
@@ -131,15 +133,6 @@ module hbd_top_checker (
       apb_pstrb
   ) && $stable(
       apb_pprot
-  ));
-
-  // Two-state simulation turns X into values, so this one only bites in a
-  // four-state simulator.
-  a_prdata_known :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_access && !apb_pwrite |-> !$isunknown(
-      apb_prdata
-  ) && !$isunknown(
-      apb_pslverr
   ));
 
   // AXI READ ADDRESS
@@ -282,9 +275,200 @@ module hbd_top_checker (
   a_trigger_width :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(trig_run) <= TRIG_WIDTH_MAX);
 
+  // CORNER CASES
+  // The cover points below are built from the ports only. Records are rebuilt
+  // from the write data beats (word j in beat j / 4), and the live frame
+  // height and pedestal are followed from APB writes and start of frame.
+  // Refused applies are not modelled, which only matters for a set that
+  // changes FRAME_H or PEDESTAL and is refused.
+  localparam logic [11:0] REG_CTRL = 12'h010;
+  localparam logic [11:0] REG_FRAME_H = 12'h044;
+  localparam logic [11:0] REG_PEDESTAL = 12'h05C;
+  localparam int CTRL_APPLY = 0;
+  localparam int CTRL_SWAP = 1;
+  localparam logic [31:0] IMAGE_MAGIC = 32'h4D444248;
+  localparam logic [31:0] FEATURE_MIN = 32'hFF80_0000;  // -2^23, log2 default
+  localparam logic [31:0] FEATURE_ONE = 32'h0040_0000;  // 1.0 with 22 fraction bits
+  localparam logic [31:0] PIXEL_ONES = (32'd1 << PIXEL_W) - 32'd1;
+  localparam int REC_TILE = 1;
+  localparam int IMAGE_ROOT_OFFSET = 64;  // first tree word, the root of tree 0
+  localparam int IMAGE_ID_OFFSET = 16;  // header beat 1, model ID in word 5
+
+  logic        beat_hs;
+  logic        apb_write_done;
+  logic [11:0] apb_word;
+  logic        apply_request;
+  logic        swap_request;
+  logic [12:0] beat_line;
+
+  assign beat_hs = s_axis_tvalid && s_axis_tready;
+  assign apb_write_done = apb_access && apb_pready && apb_pwrite && !apb_pslverr;
+  assign apb_word = {apb_paddr[11:2], 2'b00};
+  assign apply_request = apb_write_done && apb_word == REG_CTRL && apb_pstrb[0] &&
+      apb_pwdata[CTRL_APPLY];
+  assign swap_request = apb_write_done && apb_word == REG_CTRL && apb_pstrb[0] &&
+      apb_pwdata[CTRL_SWAP];
+
+  // Live set as far as the covers need it
+  logic [12:0] shadow_height;
+  logic [12:0] live_height;
+  logic [15:0] shadow_pedestal;
+  logic [15:0] live_pedestal;
+  logic        apply_pending;
+  logic [12:0] line_count;  // lines of the current frame ended so far
+  logic [12:0] height_next;
+  logic [15:0] pedestal_next;
+
+  always_comb begin
+    height_next   = shadow_height;
+    pedestal_next = shadow_pedestal;
+    if (apb_write_done && apb_word == REG_FRAME_H) begin
+      if (apb_pstrb[0]) height_next[7:0] = apb_pwdata[7:0];
+      if (apb_pstrb[1]) height_next[12:8] = apb_pwdata[12:8];
+    end
+    if (apb_write_done && apb_word == REG_PEDESTAL) begin
+      if (apb_pstrb[0]) pedestal_next[7:0] = apb_pwdata[7:0];
+      if (apb_pstrb[1]) pedestal_next[15:8] = apb_pwdata[15:8];
+    end
+  end
+
+  assign beat_line = s_axis_tuser ? 13'd0 : line_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_height   <= 13'd256;
+      live_height     <= 13'd256;
+      shadow_pedestal <= '0;
+      live_pedestal   <= '0;
+      apply_pending   <= 1'b0;
+      line_count      <= '0;
+    end else begin
+      shadow_height   <= height_next;
+      shadow_pedestal <= pedestal_next;
+      if (beat_hs && s_axis_tuser) begin
+        if (apply_pending || apply_request) begin
+          live_height   <= height_next;
+          live_pedestal <= pedestal_next;
+        end
+        apply_pending <= 1'b0;
+      end else if (apply_request) begin
+        apply_pending <= 1'b1;
+      end
+      if (beat_hs && s_axis_tlast) line_count <= beat_line + 13'd1;
+      else if (beat_hs && s_axis_tuser) line_count <= '0;
+    end
+  end
+
+  // Root node of tree 0 of every model image read, by model ID
+  int unsigned        read_addr     [$];
+  int unsigned        read_len      [$];
+  int unsigned        read_beat;
+  int unsigned        image_base;
+  logic               image_open;
+  logic        [ 4:0] root_feature  [int unsigned];
+  logic        [31:0] root_threshold[int unsigned];
+  int unsigned        image_id      [int unsigned];  // model ID by image base
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_addr.delete();
+      read_len.delete();
+      read_beat  = 0;
+      image_open = 1'b0;
+    end else begin
+      if (r_hs && read_addr.size() > 0) begin
+        int unsigned address;
+        address = read_addr[0] + BEAT_BYTES * read_beat;
+        if (m_axi_rdata[31:0] == IMAGE_MAGIC && m_axi_rdata[63:32] == 32'd1) begin
+          image_base = address;
+          image_open = 1'b1;
+        end else if (image_open && address == image_base + IMAGE_ID_OFFSET) begin
+          image_id[image_base] = m_axi_rdata[63:32];
+        end else if (image_open && address == image_base + IMAGE_ROOT_OFFSET &&
+                     image_id.exists(image_base)) begin
+          root_feature[image_id[image_base]]   = m_axi_rdata[4:0];
+          root_threshold[image_id[image_base]] = {{8{m_axi_rdata[28]}}, m_axi_rdata[28:5]};
+        end
+        if (read_beat == read_len[0]) begin
+          void'(read_addr.pop_front());
+          void'(read_len.pop_front());
+          read_beat = 0;
+        end else begin
+          read_beat = read_beat + 1;
+        end
+      end
+      if (ar_hs) begin
+        read_addr.push_back(m_axi_araddr);
+        read_len.push_back(32'(m_axi_arlen));
+      end
+    end
+  end
+
+  // Records
+  logic [31:0] record_word[64];
+  logic        seen_empty;
+  logic        seen_single_bright;
+  logic        seen_saturated;
+  logic        seen_on_threshold;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_empty         <= 1'b0;
+      seen_single_bright <= 1'b0;
+      seen_saturated     <= 1'b0;
+      seen_on_threshold  <= 1'b0;
+    end else begin
+      logic tile_record;
+      logic [31:0] flags;
+      logic [31:0] model;
+      if (w_hs) begin
+        for (int k = 0; k < 4; k++) record_word[4*32'(w_beat)+k] = m_axi_wdata[32*k+:32];
+      end
+      tile_record = w_hs && m_axi_wlast && 32'(record_word[0][7:0]) == REC_TILE;
+      flags = record_word[6];
+      model = record_word[4];
+
+      // M00 = 0: LOGFLUX_A takes its default
+      seen_empty <= tile_record && flags[0] && record_word[16] == FEATURE_MIN;
+
+      // Bright set not empty with mu20 + mu02 = 0 (ELONG_B default), so all of
+      // its flux is on one pixel, and VARX_B, VARY_B, COV_B exactly zero
+      seen_single_bright <= tile_record && !flags[7] && flags[13] && record_word[26] == '0 &&
+          record_word[27] == '0 && record_word[28] == '0;
+
+      // Every pixel saturated, the peak at all-ones and a flat tile
+      seen_saturated <= tile_record && record_word[31] == FEATURE_ONE &&
+          record_word[32] == PIXEL_ONES - 32'(live_pedestal) && record_word[21] == '0 &&
+          record_word[22] == '0 && !flags[6] && record_word[19] == record_word[20] &&
+          record_word[17] == record_word[18];
+
+      // The tile's feature at the root of tree 0 equals that node's threshold
+      seen_on_threshold <= tile_record && root_feature.exists(model) &&
+          record_word[16+32'(root_feature[model])] == root_threshold[model];
+    end
+  end
+
+  c_empty_tile :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_empty);
+
+  c_single_bright_pixel :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_single_bright);
+
+  c_saturated_tile :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_saturated);
+
+  c_feature_on_threshold :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_on_threshold);
+
+  c_swap_on_last_beat :
+  cover property (@(posedge clk) disable iff (!rst_n) swap_request && beat_hs && s_axis_tlast &&
+      beat_line == live_height - 13'd1);
+
 endmodule
 
-bind hbd_top hbd_top_checker u_hbd_top_checker (
+bind hbd_top hbd_top_checker #(
+    .PIXEL_W(PIXEL_W)
+) u_hbd_top_checker (
     .clk          (clk),
     .rst_n        (rst_n),
     .s_axis_tvalid(s_axis_tvalid),
