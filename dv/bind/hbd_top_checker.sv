@@ -291,6 +291,7 @@ module hbd_top_checker #(
   localparam logic [31:0] FEATURE_ONE = 32'h0040_0000;  // 1.0 with 22 fraction bits
   localparam logic [31:0] PIXEL_ONES = (32'd1 << PIXEL_W) - 32'd1;
   localparam int REC_TILE = 1;
+  localparam int REC_FLAG_INJECTED = 8;  // record flag bit 0 in word 0
   localparam int IMAGE_ROOT_OFFSET = 64;  // first tree word, the root of tree 0
   localparam int IMAGE_ID_OFFSET = 16;  // header beat 1, model ID in word 5
 
@@ -384,8 +385,9 @@ module hbd_top_checker #(
           image_open = 1'b1;
         end else if (image_open && address == image_base + IMAGE_ID_OFFSET) begin
           image_id[image_base] = m_axi_rdata[63:32];
-        end else if (image_open && address == image_base + IMAGE_ROOT_OFFSET &&
-                     image_id.exists(image_base)) begin
+        end else if (image_open && address == image_base + IMAGE_ROOT_OFFSET && image_id.exists(
+                image_base
+            )) begin
           root_feature[image_id[image_base]]   = m_axi_rdata[4:0];
           root_threshold[image_id[image_base]] = {{8{m_axi_rdata[28]}}, m_axi_rdata[28:5]};
         end
@@ -405,7 +407,7 @@ module hbd_top_checker #(
   end
 
   // Records
-  logic [31:0] record_word[64];
+  logic [31:0] record_word        [64];
   logic        seen_empty;
   logic        seen_single_bright;
   logic        seen_saturated;
@@ -419,32 +421,37 @@ module hbd_top_checker #(
       seen_on_threshold  <= 1'b0;
     end else begin
       logic tile_record;
+      logic pixel_record;
       logic [31:0] flags;
       logic [31:0] model;
       if (w_hs) begin
         for (int k = 0; k < 4; k++) record_word[4*32'(w_beat)+k] = m_axi_wdata[32*k+:32];
       end
       tile_record = w_hs && m_axi_wlast && 32'(record_word[0][7:0]) == REC_TILE;
+      pixel_record = tile_record && !record_word[0][REC_FLAG_INJECTED];
       flags = record_word[6];
       model = record_word[4];
 
+      // Pixel tile records only, except for the threshold, which an injected
+      // vector meets in the same compare
       // M00 = 0: LOGFLUX_A takes its default
-      seen_empty <= tile_record && flags[0] && record_word[16] == FEATURE_MIN;
+      seen_empty <= pixel_record && flags[0] && record_word[16] == FEATURE_MIN;
 
       // Bright set not empty with mu20 + mu02 = 0 (ELONG_B default), so all of
       // its flux is on one pixel, and VARX_B, VARY_B, COV_B exactly zero
-      seen_single_bright <= tile_record && !flags[7] && flags[13] && record_word[26] == '0 &&
+      seen_single_bright <= pixel_record && !flags[7] && flags[13] && record_word[26] == '0 &&
           record_word[27] == '0 && record_word[28] == '0;
 
       // Every pixel saturated, the peak at all-ones and a flat tile
-      seen_saturated <= tile_record && record_word[31] == FEATURE_ONE &&
+      seen_saturated <= pixel_record && record_word[31] == FEATURE_ONE &&
           record_word[32] == PIXEL_ONES - 32'(live_pedestal) && record_word[21] == '0 &&
           record_word[22] == '0 && !flags[6] && record_word[19] == record_word[20] &&
           record_word[17] == record_word[18];
 
       // The tile's feature at the root of tree 0 equals that node's threshold
-      seen_on_threshold <= tile_record && root_feature.exists(model) &&
-          record_word[16+32'(root_feature[model])] == root_threshold[model];
+      seen_on_threshold <= tile_record && root_feature.exists(
+          model
+      ) && record_word[16+32'(root_feature[model])] == root_threshold[model];
     end
   end
 

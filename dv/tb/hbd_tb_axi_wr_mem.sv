@@ -25,10 +25,10 @@ module hbd_tb_axi_wr_mem (
   localparam int HOLD_W = 1;
   localparam int HOLD_B = 2;
 
-  int     hold;
-  int     addr_queue[$];  // accepted write addresses awaiting a response
-  int     data_done;  // complete write bursts awaiting a response
-  bit     response_due;
+  int hold;
+  int addr_queue[$];  // accepted write addresses awaiting a response
+  int data_done;  // complete write bursts awaiting a response
+  bit response_due;
   longint response_at;
   longint now;
 
@@ -67,7 +67,7 @@ module hbd_tb_axi_wr_mem (
         int resp;
         resp = tb_mem_wburst(addr_queue.pop_front());
         bvalid <= 1'b1;
-        bresp <= resp[1:0];
+        bresp  <= resp[1:0];
         data_done = data_done - 1;
         response_due = 1'b0;
       end
