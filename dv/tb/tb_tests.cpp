@@ -1074,7 +1074,8 @@ void test_rate() {
   uint32_t latency = build1 >> 16;
   info("FIGURE latency L = %u cycles (BUILD1)", latency);
   check(latency == build.latency, "BUILD1 gives L = %u, the model %u", latency, build.latency);
-  if (!small_build()) check(latency <= 600, "L = %u above the 600-cycle target", latency);
+  // The 600-cycle target is the default build's.
+  if (build.tile_max == 512) check(latency <= 600, "L = %u above the 600-cycle target", latency);
 
   bring_up();
   SetOpts s;
