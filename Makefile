@@ -2,6 +2,7 @@
 
 BUILDS    ?= default small middle large
 BUILD_DIR ?= build
+SHELL     := /bin/bash
 NPROC     := $(shell nproc)
 VERILATOR ?= verilator
 SLANG     ?= slang
@@ -26,7 +27,8 @@ ci:
 	@mkdir -p $(BUILD_DIR)/logs
 	@$(MAKE) --no-print-directory -k $(addprefix run-,$(CI_PARTS)) \
 	  COVERAGE_JOBS=$${COVERAGE_JOBS:-3} MUTANT_JOBS=$${MUTANT_JOBS:-3} TB_JOBS=$${TB_JOBS:-4} || true
-	@bash dv/summary.sh $(BUILD_DIR)/logs $(CI_PARTS)
+	@bash dv/summary.sh $(BUILD_DIR)/logs $(CI_PARTS) | tee $(BUILD_DIR)/logs/summary.txt; \
+	  exit $${PIPESTATUS[0]}
 
 run-%:
 	@mkdir -p $(BUILD_DIR)/logs
