@@ -451,6 +451,19 @@ its own included, are hits. Only accepted pixel frames drive ``trigger_o``.
 Injected frames are decided the same way, and their trigger flag appears in
 the record only.
 
+The trigger unit times each accepted pixel frame from its last beat and takes
+the first decision of a pixel frame that arrives while that frame waits. An
+injected frame's decision is never taken, even when it arrives while a pixel
+frame waits for edge e0 + L, so the pin follows the pixel frame's own
+decision.
+
+The latency budget makes every pixel decision arrive in time, and a checker
+asserts it in simulation. If a pixel frame's decision has nevertheless not
+arrived in time to set ``trigger_o`` at edge e0 + L, the pin stays low for
+that frame, ``STATUS.TRIG_LATE`` is set, ``CNT_TRIG_LATE`` counts the frame
+and ``IRQ_TRIG_LATE`` is raised. The late decision is dropped when it
+arrives. ``STATUS.TRIG_LATE`` stays set until ``CTRL.CNT_CLR``.
+
 Model store
 -----------
 
@@ -475,14 +488,27 @@ RETIRING (4), shown in ``STATUS``. Both are EMPTY after reset.
 - A frame holds the bank that was LIVE at its start from that start until its
   decision is made or it is discarded. Every frame is scored under exactly
   one model.
+- ``MODEL_IDn`` reads the model ID of a READY, LIVE or RETIRING bank and 0
+  while the bank is EMPTY or LOADING.
 
 The scrubber reads one stored word every ``SCRUB_INTERVAL`` cycles (0 stops it)
 in cycles the lanes leave free, walking every word of each bank that is READY,
-LIVE or RETIRING. A correctable word is rewritten and counted in
-``CNT_ECC_CORR``. An uncorrectable word found by the scrubber or by a tree
-evaluation is counted in ``CNT_ECC_UNCORR`` and sets the bank's sticky corrupt
-bit, which only a successful load into that bank clears. Lane corrections are
-counted once per tree evaluation that corrected at least one word.
+LIVE or RETIRING. A correctable word is rewritten, and it is counted in
+``CNT_ECC_CORR`` when the rewrite is made. A load that starts into the bank
+before the rewrite is made, or in the same cycle, drops the rewrite, which is
+then not counted, so the loader owns the bank from its first cycle. An
+uncorrectable word found by the scrubber or by a tree evaluation is counted in
+``CNT_ECC_UNCORR`` and sets the bank's sticky corrupt bit, which only a
+successful load into that bank clears. Lane corrections are counted once per
+tree evaluation that corrected at least one word. Tree evaluations of a frame
+that started with no LIVE bank read whatever a bank holds, so they count no
+ECC event and mark no bank corrupt. Their frame's decision is invalid through
+the no-model flag.
+
+An uncorrectable word found in a READY bank also returns that bank to EMPTY
+and raises ``IRQ_BANK_LOST``. Its corrupt bit stays set. The find is resolved
+before a swap in the same cycle, so a bad model never becomes LIVE, and a
+pending swap stays pending until a new load makes a bank READY.
 
 Model image
 ~~~~~~~~~~~
@@ -512,18 +538,20 @@ Then come the tree words in this order, for level d from 0 to ``DEPTH``
 - Leaf word: bits 15:0 signed leaf, bits 17:16 class, bits 31:18 zero.
 
 The last beat holds in bits 31:0 the CRC-32 of every preceding byte of the
-image, and zero above. The CRC is that of IEEE 802.3 and zlib: polynomial
-0x04C11DB7, reflected input and output, initial value 0xFFFFFFFF, final XOR
-0xFFFFFFFF. An image is 16 * (4 + TREES * (2^(DEPTH+1) - 1) / 4 + 1) bytes,
-130,128 at the default build.
+image, and zero in bits 127:32. A last beat with a non-zero bit above bit 31
+fails the load as a CRC mismatch. The CRC is that of IEEE 802.3 and zlib:
+polynomial 0x04C11DB7, reflected input and output, initial value 0xFFFFFFFF,
+final XOR 0xFFFFFFFF. An image is 16 * (4 + TREES * (2^(DEPTH+1) - 1) / 4 + 1)
+bytes, 130,128 at the default build.
 
 ``LOAD_STATUS`` causes: 1 magic or format, 2 trees or depth, 3 classes out of
-range or a base word that is not a sign-extended 24-bit value, 4 length, 5
-CRC, 6 read response error, 7 load refused while busy. The length is checked
-at the command. Otherwise the first failure in the order the image is read is
-reported: a read error on a header beat is cause 6, the header checks follow
-in the order 1, 2, 3 once the header has arrived, a read error on a later beat
-is cause 6, and the CRC is checked last.
+range or a base word that is not a sign-extended 24-bit value, 4 length, 5 CRC
+(a mismatch or a non-zero upper part of the last beat), 6 read response error,
+7 load refused while busy. The length is checked at the command. Otherwise the
+first failure in the order the image is read is reported: a read error on a
+header beat is cause 6, the header checks follow in the order 1, 2, 3 once the
+header has arrived, a read error on a later beat is cause 6, and the CRC is
+checked last.
 
 Stored words carry a Hsiao (39,32) code. ``ECC_INJ`` arms a test fault: the
 next time the loader writes body word ``ECC_INJ_WORD`` (counting from 0 at the
@@ -647,7 +675,7 @@ field.
      - STATUS
      - RO
      - 0
-     - 0 APPLY_PEND, 1 SWAP_PEND, 2 HIST_PEND, 3 LOAD_BUSY, 4 INJ_ACTIVE, 5 IN_FRAME, 6 REC_BUSY, 10:8 bank 0 state, 14:12 bank 1 state, 16 bank 0 corrupt, 17 bank 1 corrupt
+     - 0 APPLY_PEND, 1 SWAP_PEND, 2 HIST_PEND, 3 LOAD_BUSY, 4 INJ_ACTIVE, 5 IN_FRAME, 6 REC_BUSY, 10:8 bank 0 state, 14:12 bank 1 state, 16 bank 0 corrupt, 17 bank 1 corrupt, 18 TRIG_LATE
    * - 0x018
      - IRQ_STATUS
      - W1C
@@ -677,7 +705,7 @@ field.
      - MODEL_ID0, MODEL_ID1
      - RO
      - 0
-     - model ID of bank 0 and 1 (valid when READY, LIVE or RETIRING)
+     - model ID of bank 0 and 1, 0 while the bank is EMPTY or LOADING
    * - 0x040
      - FRAME_W
      - RW S
@@ -828,6 +856,11 @@ field.
      - RO
      - 0
      - 4:0 records buffered or being written
+   * - 0x24C
+     - CNT_TRIG_LATE
+     - RO
+     - 0
+     - see `Counters`_
 
 The timestamp is a 64-bit counter that counts every cycle from reset. After a
 ``CTRL.TS_LOAD`` written at edge e it holds the loaded value in the cycle that
@@ -861,15 +894,18 @@ bit  name         set when
 11   INJ_DONE     an injection ends
 12   INJ_ERR      an injection is refused or aborted
 13   SWAP         a swap is taken
+14   TRIG_LATE    a pixel decision misses its trigger time
+15   BANK_LOST    an uncorrectable word empties a READY bank
 ===  ===========  ==================================================
 
 Counters
 ~~~~~~~~
 
 Counters are 32 bits, wrap at 2^32 and are cleared together by
-``CTRL.CNT_CLR``. An event in the same cycle as the clear is counted, so the
-counter reads 1. The clear loads ``CNT_REC_MADE`` with ``REC_INFLIGHT`` so the
-record identity holds across it.
+``CTRL.CNT_CLR``, which also clears ``STATUS.TRIG_LATE``. An event in the same
+cycle as the clear is counted, so the counter reads 1 (and a late decision
+leaves ``STATUS.TRIG_LATE`` set). The clear loads ``CNT_REC_MADE`` with
+``REC_INFLIGHT`` so the record identity holds across it.
 
 ======  ==================  ============================================
 offset  name                counts
@@ -892,6 +928,7 @@ offset  name                counts
 0x23C   CNT_LOADS_ERR       failed or refused loads
 0x240   CNT_INJECTED        injected frames decided
 0x244   CNT_DECIDED         decided frames, pixel and injected
+0x24C   CNT_TRIG_LATE       pixel frames whose decision missed its trigger time
 ======  ==================  ============================================
 
 Requests that meet
@@ -923,7 +960,13 @@ below means that edge is also the one that transfers the named beat.
    * - ``CTRL.CNT_CLR`` and a counted event
      - The counter reads 1 after the clear.
    * - Scrub access and a loader write
-     - They never meet on a bank, because the scrubber only visits banks that are READY, LIVE or RETIRING and the loader only writes a LOADING bank. A scrub rewrite whose bank starts loading is dropped. On the shared memory port a tree evaluation goes first, then the loader, then the scrubber.
+     - They never meet on a bank, because the scrubber only visits banks that are READY, LIVE or RETIRING and the loader only writes a LOADING bank. A scrub rewrite whose bank starts loading before it is made, or in the same cycle, is dropped and not counted. On the shared memory port a tree evaluation goes first, then the loader, then the scrubber.
+   * - Uncorrectable word found in a READY bank and a swap
+     - The find goes first. The bank becomes EMPTY, the swap is not taken and stays pending, and the frame keeps the LIVE bank it would have had without the request.
+   * - Uncorrectable word found in a READY bank and ``CTRL.LOAD``
+     - The bank becomes EMPTY first, and the load picks its target from the bank states after that. A successful load into the bank clears its corrupt bit.
+   * - Injected decision while a pixel frame waits for its trigger time
+     - The injected decision is not taken. The pin follows the pixel frame's decision.
    * - Load and injection reads
      - Both share the read master. Their bursts interleave in a free order, and each sees its own data in order.
    * - ``CTRL.HIST_CLR`` during a frame
