@@ -14,7 +14,8 @@ module hbd_trigger #(
     dec_injected,
     dec_trig_width,
     trigger_o,
-    ev_trigger
+    ev_trigger,
+    ev_trig_late
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -36,6 +37,7 @@ module hbd_trigger #(
   input [7:0] dec_trig_width;
   output trigger_o;
   output ev_trigger;
+  output ev_trig_late;
 
   // TIMER
   // Frames are longer than LATENCY, so one timer covers every frame.
@@ -84,13 +86,19 @@ module hbd_trigger #(
   reg [7:0] trg_left_q;  // edges left until the pin is cleared
   reg       trg_rise_q;
 
+  // A frame whose timer expires undecided is reported. Its decision finds no
+  // active timer when it comes and is dropped.
+  reg       trg_late_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trg_out_q  <= 1'b0;
       trg_left_q <= 8'd0;
       trg_rise_q <= 1'b0;
+      trg_late_q <= 1'b0;
     end else begin
       trg_rise_q <= trg_expire && trg_fire_now;
+      trg_late_q <= trg_expire && !trg_decided_q && !trg_take;
       if (trg_expire && trg_fire_now) begin
         trg_out_q  <= 1'b1;
         trg_left_q <= trg_width_now - 1'b1;
@@ -106,5 +114,6 @@ module hbd_trigger #(
 
   assign trigger_o  = trg_out_q;
   assign ev_trigger = trg_rise_q;
+  assign ev_trig_late = trg_late_q;
 
 endmodule

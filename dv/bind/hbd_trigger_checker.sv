@@ -13,7 +13,8 @@ module hbd_trigger_checker #(
     dec_injected,
     dec_trig_width,
     trigger_o,
-    ev_trigger
+    ev_trigger,
+    ev_trig_late
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -31,6 +32,7 @@ module hbd_trigger_checker #(
   input [7:0] dec_trig_width;
   input trigger_o;
   input ev_trigger;
+  input ev_trig_late;
 
   // CHECKER MODEL
   // Cycles since the last ing_last_beat, whether that frame's decision has
@@ -115,6 +117,15 @@ module hbd_trigger_checker #(
   a_event :
   assert property (@(posedge clk) disable iff (!rst_n) ev_trigger == $rose(trigger_o));
 
+  // LATE DECISION REPORT
+  wire chk_expired_undecided = chk_timed_q && chk_since_q == RISE_GAP - 1 && !chk_decided_q &&
+      !chk_pixel_decision;
+
+  a_late_event :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> ev_trig_late == $past(
+      chk_expired_undecided
+  ));
+
 endmodule
 
 bind hbd_trigger hbd_trigger_checker #(
@@ -132,5 +143,6 @@ bind hbd_trigger hbd_trigger_checker #(
     .dec_injected  (dec_injected),
     .dec_trig_width(dec_trig_width),
     .trigger_o     (trigger_o),
-    .ev_trigger    (ev_trigger)
+    .ev_trigger    (ev_trigger),
+    .ev_trig_late  (ev_trig_late)
 );

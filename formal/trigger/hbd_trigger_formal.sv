@@ -40,6 +40,7 @@ module hbd_trigger_formal #(
 
   wire trigger_o;
   wire ev_trigger;
+  wire ev_trig_late;
 
   hbd_trigger #(
       .PIXEL_W (PIXEL_W),
@@ -56,7 +57,8 @@ module hbd_trigger_formal #(
       .dec_injected  (dec_injected),
       .dec_trig_width(dec_trig_width),
       .trigger_o     (trigger_o),
-      .ev_trigger    (ev_trigger)
+      .ev_trigger    (ev_trigger),
+      .ev_trig_late  (ev_trig_late)
   );
 
   // RESET AT START
@@ -136,6 +138,19 @@ module hbd_trigger_formal #(
     end
   end
 
+  // LATE REPORT
+  // Due one sample after a timed frame reaches its last decision sample
+  // without a pixel decision.
+  reg fv_late_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fv_late_q <= 1'b0;
+    end else begin
+      fv_late_q <= (fv_since_q == SINCE_LAST) && !fv_decided_q && !fv_pixel_dec;
+    end
+  end
+
   // PIN RISE
   reg fv_pin_prev_q;
   always @(posedge clk or negedge rst_n) begin
@@ -187,9 +202,11 @@ module hbd_trigger_formal #(
   always @* begin
     if (rst_n && REACH == 0) begin
       a_rise_distance : assert (!fv_pin_rise || (fv_since_q == SINCE_RISE));
+      a_late_report : assert (ev_trig_late == fv_late_q);
       if (LATE_ENV == 0) begin
         a_pin : assert (trigger_o == fv_pin);
         a_event : assert (ev_trigger == fv_rise);
+        a_never_late : assert (!ev_trig_late);
       end else begin
         a_pin_or_flagged : assert (fv_broken_q || fv_broken_now || (trigger_o == fv_pin));
       end
@@ -209,6 +226,8 @@ module hbd_trigger_formal #(
       h_active : assert (u_dut.trg_active_q == fv_timed);
       h_count : assert (!fv_timed || (u_dut.trg_count_q == SINCE_LAST - fv_since_q));
       h_width : assert (!fv_decided_q || !fv_fire_q || (fv_width_q != 8'd0));
+      h_decided_timed : assert (!fv_timed || (u_dut.trg_decided_q == fv_decided_q));
+      h_late : assert (u_dut.trg_late_q == fv_late_q);
       h_age : assert (!fv_on_q || ((fv_age_q <= fv_pulse_width_q) && (fv_pulse_width_q != 8'd0)));
       if (fv_in_step) begin
         h_decided : assert (u_dut.trg_decided_q == fv_decided_q);

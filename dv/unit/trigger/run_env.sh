@@ -12,7 +12,7 @@ passed=0
 failed=0
 
 # BUILD
-if ! verilator --binary --timing --assert -j 0 \
+if ! verilator --binary --timing --assert -j 2 \
   --x-initial unique --x-assign unique \
   -Irtl/include --top-module tb_trigger_env \
   --Mdir "$build/obj" -o tb_trigger_env \
@@ -55,6 +55,22 @@ run() {
     fi
   elif ! grep -q "^tb_trigger_env: faults injected=[1-9]" "$log"; then
     check fail "$scenario: no faults were injected, see $log"
+  elif [ "$scenario" != short_frame ]; then
+    local late
+    late=$(sed -n 's/^tb_trigger_env: late reports=\([0-9]*\) expected=\([0-9]*\) mismatches=\([0-9]*\) pin errors=\([0-9]*\)$/\1 \2 \3 \4/p' "$log")
+    if [ -z "$late" ]; then
+      check fail "$scenario: no late report line, see $log"
+    else
+      set -- $late
+      check "$([ "$1" = "$2" ] && [ "$3" = 0 ] && echo ok)" \
+        "$scenario: $1 late reports, $2 expected, $3 on the wrong edge"
+      case $scenario in
+        late | missing)
+          check "$([ "$2" -gt 0 ] && [ "$4" = 0 ] && echo ok)" \
+            "$scenario: $2 late frames expected, $4 pin mismatches"
+          ;;
+      esac
+    fi
   fi
 
   for pair in $expected; do

@@ -31,6 +31,7 @@ module tb_trigger #(
   logic [7:0] dec_trig_width = 8'd0;
   logic       trigger_o;
   logic       ev_trigger;
+  logic       ev_trig_late;
 
   hbd_trigger #(
       .PIXEL_W (PIXEL_W),
@@ -47,7 +48,8 @@ module tb_trigger #(
       .dec_injected  (dec_injected),
       .dec_trig_width(dec_trig_width),
       .trigger_o     (trigger_o),
-      .ev_trigger    (ev_trigger)
+      .ev_trigger    (ev_trigger),
+      .ev_trig_late  (ev_trig_late)
   );
 
   // CHECKS
@@ -88,6 +90,8 @@ module tb_trigger #(
   longint end_at;
   int pulses = 0;
   int late_decisions = 0;
+  int injected_after = 0;
+  int injected_before = 0;
 
   task automatic plan();
     longint beat = 20;
@@ -136,6 +140,40 @@ module tb_trigger #(
 
       beat += (urand(4) == 0) ? LATENCY + 1 : LATENCY + 1 + urand(300);
     end
+
+    // Directed frames: a pixel decision waits for the pin and an injected
+    // decision with the opposite outcome and another width arrives before
+    // the pin is set, after the pixel decision or before it.
+    for (int frame = 0; frame < 40; frame++) begin
+      decision_t pixel;
+      decision_t injected;
+      int pixel_at;
+      int injected_at;
+      last_beat_at[beat] = 1'b1;
+      pixel.injected = 1'b0;
+      pixel.trigger = frame[0];
+      pixel.width = 8'(1 + urand(255));
+      injected.injected = 1'b1;
+      injected.trigger = !pixel.trigger;
+      injected.width = 8'(1 + urand(255));
+      if (frame % 4 < 2) begin
+        pixel_at = 1 + urand(RISE / 2);
+        injected_at = (frame % 4 == 0) ? RISE - 1 : pixel_at + 1 + urand(RISE - 2 - pixel_at);
+        injected_after++;
+      end else begin
+        injected_at = 1 + urand(RISE / 2);
+        pixel_at = injected_at + 1 + urand(RISE - 2 - injected_at);
+        injected_before++;
+      end
+      decision_at[beat+pixel_at] = pixel;
+      decision_at[beat+injected_at] = injected;
+      if (pixel.trigger) begin
+        pulses++;
+        rise_at[beat+RISE] = 1'b1;
+        for (int i = 0; i < int'(pixel.width); i++) high_at[beat+RISE+i] = 1'b1;
+      end
+      beat += LATENCY + 1 + urand(300);
+    end
     end_at = beat + RISE + 300;
   endtask
 
@@ -167,6 +205,8 @@ module tb_trigger #(
       end
     end
     check(pulses > 0 && late_decisions > 0, "schedule has pulses and deadline decisions");
+    check(injected_after > 0 && injected_before > 0,
+          "schedule has injected decisions after and before a waiting pixel decision");
     $display("latency %0d: %0d pulses, %0d decisions at the deadline", LATENCY, pulses,
              late_decisions);
     $display("%0d passed, %0d failed", passed, failed);
@@ -181,6 +221,7 @@ module tb_trigger #(
     if (now > 20) begin
       check(trigger_o == high_at.exists(now), $sformatf("trigger_o %0d", trigger_o));
       check(ev_trigger == rise_at.exists(now), $sformatf("ev_trigger %0d", ev_trigger));
+      check(ev_trig_late == 1'b0, "no late report while every decision is in time");
     end
   end
 

@@ -33,6 +33,7 @@ module tb_trigger_env;
   logic [7:0] dec_trig_width = 8'd0;
   logic       trigger_o;
   logic       ev_trigger;
+  logic       ev_trig_late;
 
   hbd_trigger #(
       .PIXEL_W (PIXEL_W),
@@ -49,7 +50,8 @@ module tb_trigger_env;
       .dec_injected  (dec_injected),
       .dec_trig_width(dec_trig_width),
       .trigger_o     (trigger_o),
-      .ev_trigger    (ev_trigger)
+      .ev_trigger    (ev_trigger),
+      .ev_trig_late  (ev_trig_late)
   );
 
   // SCENARIO
@@ -63,6 +65,13 @@ module tb_trigger_env;
   int    frames_bad = 0;
   bit    frame_clean = 1'b1;
   int    pin_errors = 0;
+  int    late_events = 0;
+  int    late_expected = 0;
+  int    late_errors = 0;
+
+  // Edge numbers at which a late report is due, one after each undecided
+  // expiry of a timed frame
+  bit    late_due[longint];
 
   // COVERAGE COUNTS
   int    n_rise = 0;
@@ -99,10 +108,25 @@ module tb_trigger_env;
     return 1'b0;
   endfunction
 
-  // Compare the pin at every edge, before this edge's update.
+  // Late reports are compared in every scenario except short frames, where
+  // a new last beat restarts the timer before it expires.
+  always @(posedge clk) begin
+    if (rst_n && ev_trig_late === 1'b1) late_events++;
+    if (rst_n && scenario != "short_frame" && ev_trig_late !== late_due.exists(cycle)) begin
+      late_errors++;
+      if (late_errors <= 10) begin
+        $display("cycle %0d: ev_trig_late %b, expected %b", cycle, ev_trig_late,
+                 late_due.exists(cycle));
+      end
+    end
+  end
+
+  // Compare the pin at every edge, before this edge's update. The late and
+  // missing scenarios are compared too, where a frame without a timely
+  // decision must leave the pin low.
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (scenario == "normal") begin
+    if (scenario == "normal" || scenario == "late" || scenario == "missing") begin
       if (!rst_n) begin
         if (trigger_o !== 1'b0 || ev_trigger !== 1'b0) begin
           pin_errors++;
@@ -167,6 +191,7 @@ module tb_trigger_env;
     idle_inputs();
     repeat (cycles) step();
     pulses.delete();
+    late_due.delete();
     rst_n = 1'b1;
     step();
   endtask
@@ -218,6 +243,13 @@ module tb_trigger_env;
       end else begin
         reset_at = $urandom_range(1, gap - 1);
       end
+    end
+
+    // The timer expires undecided when the decision is missing or late and
+    // no reset falls inside the frame.
+    if ((fault == "missing" || fault == "late") && reset_at == 0) begin
+      late_due[cycle+longint'(RISE_GAP)] = 1'b1;
+      late_expected++;
     end
 
     frame_clean = 1'b1;
@@ -328,6 +360,11 @@ module tb_trigger_env;
       else failed++;
       if (n_width_max >= 5) passed++;
       else failed++;
+      if (late_errors == 0 && late_events == 0) passed++;
+      else begin
+        failed++;
+        $display("late reports on legal traffic: %0d, mismatches %0d", late_events, late_errors);
+      end
       $display("tb_trigger_env: checks passed=%0d failed=%0d", passed, failed);
     end else begin
       for (int f = 0; f < 3 * FAULTS; f++) begin
@@ -341,6 +378,8 @@ module tb_trigger_env;
       idle_inputs();
       repeat (RISE_GAP + 300) step();
       $display("tb_trigger_env: faults injected=%0d", fault_frames);
+      $display("tb_trigger_env: late reports=%0d expected=%0d mismatches=%0d pin errors=%0d",
+               late_events, late_expected, late_errors, pin_errors);
     end
     $finish;
   end
