@@ -219,7 +219,8 @@ module hbd_loader #(
       .out_crc (crc)
   );
 
-  wire crc_match = (crc == word0);
+  // CRC in bits 31:0 and zero above
+  wire crc_match = (crc == word0) && (word1 == 32'd0) && (word2 == 32'd0) && (word3 == 32'd0);
 
   // COMPLETION
   // A failed load waits one cycle after its abort, because the read master

@@ -67,7 +67,8 @@ module hbd_model_store #(
     ev_load_err,
     ev_swap,
     ev_ecc_corr_scrub,
-    ev_ecc_uncorr_scrub
+    ev_ecc_uncorr_scrub,
+    ev_bank_lost
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -150,6 +151,7 @@ module hbd_model_store #(
   output ev_swap;
   output ev_ecc_corr_scrub;
   output ev_ecc_uncorr_scrub;
+  output ev_bank_lost;
 
   localparam integer BANKS = 2;
   localparam integer FRAMES_W = 6;  // frames holding one bank, checked for overflow
@@ -192,9 +194,14 @@ module hbd_model_store #(
   wire scrub_uncorr_bank;
 
   // NEXT STATE
-  // Within a cycle the swap goes first, then the loader's result, then a
-  // load start, then the retire check on the updated frame count.
-  wire ready_any = (state_q[0] == BANK_READY) || (state_q[1] == BANK_READY);
+  // Within a cycle an uncorrectable word found in a READY bank empties it
+  // first, so that the swap never makes it LIVE. The swap goes next, then
+  // the loader's result, then a load start, then the retire check on the
+  // updated frame count.
+  wire [BANKS-1:0] corrupt_set;
+  wire [BANKS-1:0] ready_lost;
+  wire [2:0] state_kept[0:BANKS-1];
+  wire ready_any = (state_kept[0] == BANK_READY) || (state_kept[1] == BANK_READY);
   wire swap_take = sof_req && reg_swap_pend && ready_any;
 
   wire [2:0] state_swap[0:BANKS-1];
@@ -208,9 +215,13 @@ module hbd_model_store #(
   genvar b;
   generate
     for (b = 0; b < BANKS; b = b + 1) begin : g_swap
-      assign state_swap[b] = !swap_take ? state_q[b] :
-          (state_q[b] == BANK_READY) ? BANK_LIVE :
-          (state_q[b] == BANK_LIVE) ? BANK_RETIRING : state_q[b];
+      assign corrupt_set[b] = (sc_derr_valid && sc_derr_bank == b)
+          || (ev_ecc_uncorr_scrub && scrub_uncorr_bank == b);
+      assign ready_lost[b] = corrupt_set[b] && (state_q[b] == BANK_READY);
+      assign state_kept[b] = ready_lost[b] ? BANK_EMPTY : state_q[b];
+      assign state_swap[b] = !swap_take ? state_kept[b] :
+          (state_kept[b] == BANK_READY) ? BANK_LIVE :
+          (state_kept[b] == BANK_LIVE) ? BANK_RETIRING : state_kept[b];
       assign state_done[b] = (ld_done && load_bank_q == b) ?
           (ld_ok ? BANK_READY : BANK_EMPTY) : state_swap[b];
       assign live_swap[b] = (state_swap[b] == BANK_LIVE);
@@ -246,8 +257,6 @@ module hbd_model_store #(
       assign state_next[b] = (state_load == BANK_RETIRING && frames_next[b] == FRAMES_ZERO) ?
           BANK_EMPTY : state_load;
 
-      wire corrupt_set = (sc_derr_valid && sc_derr_bank == b)
-          || (ev_ecc_uncorr_scrub && scrub_uncorr_bank == b);
       wire corrupt_clear = ld_ok && (load_bank_q == b);
 
       always @(posedge clk or negedge rst_n) begin
@@ -259,7 +268,7 @@ module hbd_model_store #(
         end else begin
           state_q[b]  <= state_next[b];
           frames_q[b] <= frames_next[b];
-          if (corrupt_set) begin
+          if (corrupt_set[b]) begin
             corrupt_q[b] <= 1'b1;
           end else if (corrupt_clear) begin
             corrupt_q[b] <= 1'b0;
@@ -348,14 +357,17 @@ module hbd_model_store #(
   // EVENTS
   reg ev_load_ok_q;
   reg ev_load_err_q;
+  reg ev_bank_lost_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ev_load_ok_q  <= 1'b0;
-      ev_load_err_q <= 1'b0;
+      ev_load_ok_q   <= 1'b0;
+      ev_load_err_q  <= 1'b0;
+      ev_bank_lost_q <= 1'b0;
     end else begin
-      ev_load_ok_q  <= ld_ok;
-      ev_load_err_q <= (ld_done && !ld_ok) || refuse;
+      ev_load_ok_q   <= ld_ok;
+      ev_load_err_q  <= (ld_done && !ld_ok) || refuse;
+      ev_bank_lost_q <= |ready_lost;
     end
   end
 
@@ -441,15 +453,25 @@ module hbd_model_store #(
   // MAINTENANCE PORT ARBITER
   // The loader goes first. A request is good for one cycle only, so a
   // scrubber request that is not taken can give way to the loader.
-  assign mnt_req_valid     = ld_wr_valid || scrub_req_valid;
-  assign mnt_req_write     = ld_wr_valid || scrub_req_write;
-  assign mnt_req_level     = ld_wr_valid ? ld_wr_level : scrub_req_level;
-  assign mnt_req_group     = ld_wr_valid ? ld_wr_group : scrub_req_group;
-  assign mnt_req_mask      = ld_wr_valid ? 4'b1111 : scrub_req_mask;
-  assign mnt_req_addr      = ld_wr_valid ? ld_wr_addr : scrub_req_addr;
-  assign mnt_req_wdata     = ld_wr_valid ? ld_wr_data : scrub_req_wdata;
-  assign ld_wr_ready       = mnt_req_ready;
-  assign scrub_req_ready   = mnt_req_ready && !ld_wr_valid;
+  assign mnt_req_valid   = ld_wr_valid || scrub_req_valid;
+  assign mnt_req_write   = ld_wr_valid || scrub_req_write;
+  assign mnt_req_level   = ld_wr_valid ? ld_wr_level : scrub_req_level;
+  assign mnt_req_group   = ld_wr_valid ? ld_wr_group : scrub_req_group;
+  assign mnt_req_mask    = ld_wr_valid ? 4'b1111 : scrub_req_mask;
+  assign mnt_req_addr    = ld_wr_valid ? ld_wr_addr : scrub_req_addr;
+  assign mnt_req_wdata   = ld_wr_valid ? ld_wr_data : scrub_req_wdata;
+  assign ld_wr_ready     = mnt_req_ready;
+  assign scrub_req_ready = mnt_req_ready && !ld_wr_valid;
+
+  // A bank without a model reads model ID 0
+  wire [31:0] model_id_shown[0:BANKS-1];
+
+  generate
+    for (b = 0; b < BANKS; b = b + 1) begin : g_model_id
+      assign model_id_shown[b] = (state_q[b] == BANK_EMPTY || state_q[b] == BANK_LOADING) ?
+          32'd0 : model_id_q[b];
+    end
+  endgenerate
 
   // OUTPUTS
   assign ms_sof_valid      = sof_valid_q;
@@ -464,12 +486,13 @@ module hbd_model_store #(
   assign ms_bank0_state    = state_q[0];
   assign ms_bank1_state    = state_q[1];
   assign ms_bank_corrupt   = corrupt_q;
-  assign ms_model_id0      = model_id_q[0];
-  assign ms_model_id1      = model_id_q[1];
+  assign ms_model_id0      = model_id_shown[0];
+  assign ms_model_id1      = model_id_shown[1];
   assign ms_load_busy      = load_wait_q || loading_any;
   assign ms_load_err_code  = load_code_q;
   assign ms_load_bank      = load_bank_q;
   assign ev_load_ok        = ev_load_ok_q;
   assign ev_load_err       = ev_load_err_q;
+  assign ev_bank_lost      = ev_bank_lost_q;
 
 endmodule

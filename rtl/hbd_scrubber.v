@@ -157,9 +157,11 @@ module hbd_scrubber #(
       | {{(MEM_AW - DEPTH) {1'b0}}, walk_node_q};
 
   // A load that starts into the word's bank cancels the rest of the
-  // read-modify-write. A write accepted in the same cycle as the load start
-  // is harmless, because the loader rewrites every word of the bank.
-  wire drop_now = drop_q || load_start[op_bank_q];
+  // read-modify-write, from the cycle of the load start on, so the loader
+  // owns the bank from its first cycle. So does a bank that stops being
+  // scrubbed, because it retired or lost its model.
+  wire [2:0] op_bank_state = op_bank_q ? bank1_state : bank0_state;
+  wire drop_now = drop_q || load_start[op_bank_q] || !scrubbed(op_bank_state);
 
   always @(posedge clk) begin
     if (latch) begin
@@ -201,6 +203,7 @@ module hbd_scrubber #(
   reg  ev_corr_q;
   reg  ev_uncorr_q;
   wire check_keep = (state_q == S_CHECK) && !drop_now;
+  wire write_made = (state_q == S_WRITE) && !drop_now && req_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -209,7 +212,7 @@ module hbd_scrubber #(
       ev_corr_q   <= 1'b0;
       ev_uncorr_q <= 1'b0;
     end else begin
-      ev_corr_q   <= check_keep && dec_single;
+      ev_corr_q   <= write_made;
       ev_uncorr_q <= check_keep && dec_double;
       if (latch) begin
         drop_q <= load_start[walk_bank_q];
@@ -223,7 +226,7 @@ module hbd_scrubber #(
           end
         end
         S_READ: begin
-          if (drop_q) begin
+          if (drop_now) begin
             state_q <= S_IDLE;
           end else if (req_ready) begin
             state_q <= S_WAIT;
@@ -238,7 +241,7 @@ module hbd_scrubber #(
           state_q <= (check_keep && dec_single) ? S_WRITE : S_IDLE;
         end
         S_WRITE: begin
-          if (drop_q || req_ready) begin
+          if (drop_now || req_ready) begin
             state_q <= S_IDLE;
           end
         end
@@ -256,7 +259,7 @@ module hbd_scrubber #(
     end
   endgenerate
 
-  assign req_valid   = ((state_q == S_READ) || (state_q == S_WRITE)) && !drop_q;
+  assign req_valid   = ((state_q == S_READ) || (state_q == S_WRITE)) && !drop_now;
   assign req_write   = (state_q == S_WRITE);
   assign req_level   = op_level_q;
   assign req_mask    = 4'b0001 << op_lane_q[1:0];

@@ -44,7 +44,12 @@ module hbd_model_store_checker #(
     input [         2:0] scrub_state,
     input                rd_rsp_valid,
     input                rd_rsp_ready,
-    input                rd_rsp_last
+    input                rd_rsp_last,
+    input [         1:0] load_start,
+    input [         1:0] ready_lost,
+    input                ev_bank_lost,
+    input [        31:0] ms_model_id0,
+    input [        31:0] ms_model_id1
 );
 
   localparam logic [2:0] EMPTY = 3'd0;
@@ -172,6 +177,16 @@ module hbd_model_store_checker #(
       assert property (@(posedge clk) disable iff (!rst_n) state <= RETIRING)
       else fail($sformatf("bank %0d illegal state", b));
 
+      a_ready_lost :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ready_lost[b] |-> state == READY ##1 (state == EMPTY || state == LOADING))
+      else fail($sformatf("bank %0d kept READY after an uncorrectable word", b));
+
+      a_model_id_cleared :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          state == EMPTY || state == LOADING |-> (b ? ms_model_id1 : ms_model_id0) == 32'd0)
+      else fail($sformatf("bank %0d shows a model ID while EMPTY or LOADING", b));
+
       a_retiring_held :
       assert property (@(posedge clk) disable iff (!rst_n) state == RETIRING |-> frames != 0)
       else fail($sformatf("bank %0d RETIRING with no frame left", b));
@@ -260,6 +275,10 @@ module hbd_model_store_checker #(
   )) == READY)
   else fail("swap did not make the READY bank LIVE");
 
+  a_bank_lost_event :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> ev_bank_lost == $past(|ready_lost))
+  else fail("ev_bank_lost does not follow the lost READY bank");
+
   // SCRUBBER
   a_scrub_one_lane :
   assert property (@(posedge clk) disable iff (!rst_n) scrub_req |-> $onehot(mnt_req_mask))
@@ -270,6 +289,11 @@ module hbd_model_store_checker #(
       state_of(scrub_bank)
   ))
   else fail("scrubber access to a bank that is not scrubbed");
+
+  a_scrub_write_not_loading :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_req && mnt_req_write && mnt_req_ready |-> !load_start[scrub_bank])
+  else fail("scrub write-back made in the cycle a load starts into its bank");
 
   a_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n) mnt_rsp_valid |-> scrub_state == SCRUB_WAIT)
@@ -338,5 +362,10 @@ bind hbd_model_store hbd_model_store_checker #(
     .scrub_state           (u_scrubber.state_q),
     .rd_rsp_valid          (rd_rsp_valid),
     .rd_rsp_ready          (rd_rsp_ready),
-    .rd_rsp_last           (rd_rsp_last)
+    .rd_rsp_last           (rd_rsp_last),
+    .load_start            (load_start),
+    .ready_lost            (ready_lost),
+    .ev_bank_lost          (ev_bank_lost),
+    .ms_model_id0          (ms_model_id0),
+    .ms_model_id1          (ms_model_id1)
 );

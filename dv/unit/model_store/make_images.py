@@ -69,10 +69,12 @@ def main():
         return [MAGIC, FORMAT, args.trees, args.depth, classes,
                 rng.randrange(1 << 32)] + bases + [rng.randrange(1 << 32) for _ in range(6)]
 
-    def add(name, header, body, cause, corrupt_crc=False):
+    def add(name, header, body, cause, corrupt_crc=False, top_byte=None):
         data = bytearray(image_bytes(header, body))
         if corrupt_crc:
             data[-16] ^= 0x01
+        if top_byte is not None:
+            data[-16 + top_byte] ^= 0x80
         write_hex(os.path.join(args.out, name + ".hex"), bytes(data))
         images.append((name, header[5], header[4], header[6:10], cause))
 
@@ -98,6 +100,10 @@ def main():
         header[word] = value
         add(name, header, body, cause)
     add("bad_crc", make_header(4), body, LERR_CRC, corrupt_crc=True)
+
+    # Correct CRC with one bit set above bit 31 of the last beat
+    add("bad_crc_low", make_header(4), body, LERR_CRC, top_byte=4)
+    add("bad_crc_high", make_header(4), body, LERR_CRC, top_byte=15)
 
     with open(os.path.join(args.out, "images.txt"), "w") as out:
         for name, model_id, classes, bases, cause in images:

@@ -25,7 +25,7 @@ build_and_run() {
   fi
 
   # shellcheck disable=SC2086
-  if ! verilator --binary --timing --assert -j 0 \
+  if ! verilator --binary --timing --assert -j 2 \
       --x-initial unique --x-assign unique --unroll-count 4 \
       -Irtl/include --top-module tb_model_store $params -GQUICK=$quick \
       --output-split 8000 --output-split-cfuncs 200 \

@@ -12,7 +12,7 @@ module tb_model_store;
   import "DPI-C" function int tb_error_count();
 
   // TESTBENCH CONSTANTS
-  localparam int N_IMAGES = 13;
+  localparam int N_IMAGES = 15;
   localparam int LMEM_WORDS = (2 * SLOTS) << DEPTH;  // leaf level memory
   localparam int BANK_WORDS = TREES * ((2 << DEPTH) - 1);
   localparam int RSP_LAT = 3;  // maintenance read latency of the lane model
@@ -154,6 +154,7 @@ module tb_model_store;
   logic ev_swap;
   logic ev_ecc_corr_scrub;
   logic ev_ecc_uncorr_scrub;
+  logic ev_bank_lost;
 
   always #5 clk = !clk;
 
@@ -226,7 +227,8 @@ module tb_model_store;
       .ev_load_err           (ev_load_err),
       .ev_swap               (ev_swap),
       .ev_ecc_corr_scrub     (ev_ecc_corr_scrub),
-      .ev_ecc_uncorr_scrub   (ev_ecc_uncorr_scrub)
+      .ev_ecc_uncorr_scrub   (ev_ecc_uncorr_scrub),
+      .ev_bank_lost          (ev_bank_lost)
   );
 
   hbd_axi_rd u_axi_rd (
@@ -572,6 +574,7 @@ module tb_model_store;
   int n_corr = 0;
   int n_uncorr = 0;
   int n_inj_done = 0;
+  int n_lost = 0;
 
   // Input driver, on the falling edge so that it never races the monitors
   always @(negedge clk) begin
@@ -623,6 +626,7 @@ module tb_model_store;
       n_corr += int'(ev_ecc_corr_scrub);
       n_uncorr += int'(ev_ecc_uncorr_scrub);
       n_inj_done += int'(ms_ecc_inj_done);
+      n_lost += int'(ev_bank_lost);
 
       if (ms_sof_valid) begin
         frame_t frame;
@@ -1100,11 +1104,15 @@ module tb_model_store;
     wait_idle("scrub drop");
     scrub_blocked_bank = -1;
     check(scrub_writes == writes_before, "scrub drop: write-back never issued");
-    check(n_corr == 1 && exp_corr == 1, "scrub drop: the correctable word was counted once");
+    check(n_corr == 0 && exp_corr == 1,
+          "scrub drop: the correctable word is not counted, because its write-back was dropped");
     check(ms_bank0_state == BANK_READY && ms_bank1_state == BANK_EMPTY,
           "no LIVE bank: the READY bank is the target");
     check_bank(0, g1, "overwrite READY");
     check(ms_bank_corrupt == 2'b00, "scrub drop: no corrupt bit");
+
+    phase_same_cycle_drop();
+    phase_ready_lost();
 
     // The pending swap is taken at the next frame start
     start_frame(id);
@@ -1117,9 +1125,157 @@ module tb_model_store;
     cycles(4);
   endtask
 
+  // Next word the scrubber reads in bank 0, with the walk stopped. Bank 1 is
+  // EMPTY here, so a walk that stands in bank 1 skips to the first word.
+  task automatic next_scrub_word(output int level, output int lane, output int addr);
+    if (u_model_store.u_scrubber.walk_bank_q == 1'b0) begin
+      level = int'(u_model_store.u_scrubber.walk_level_q);
+      lane = int'(u_model_store.u_scrubber.walk_lane_q);
+      addr = word_addr(0, int'(u_model_store.u_scrubber.walk_slot_q),
+                       int'(u_model_store.u_scrubber.walk_node_q), level);
+    end else begin
+      level = 0;
+      lane = 0;
+      addr = word_addr(0, 0, 0, 0);
+    end
+  endtask
+
+  // Cycles in which two requests meet, seen before the edge
+  bit write_meets_load = 0;
+  bit find_meets_swap = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_model_store.u_scrubber.state_q == 3'd4 && u_model_store.load_start[0]
+        && mnt_req_ready) begin
+      write_meets_load <= 1'b1;
+    end
+    if (rst_n && ev_ecc_uncorr_scrub && sof_req && reg_swap_pend && ms_bank0_state == BANK_READY)
+      find_meets_swap <= 1'b1;
+  end
+
+  // A scrub write-back on a free port in the cycle a load starts into its
+  // bank is dropped and not counted
+  task automatic phase_same_cycle_drop();
+    int level;
+    int lane;
+    int addr;
+    int writes_before;
+    int corr_before;
+    int saved_busy = busy_pct;
+    longint seen_at;
+    bit write_seen;
+
+    busy_pct = 0;
+    next_scrub_word(level, lane, addr);
+    poison(level, lane, addr, 9);
+    scrub_last_level = -1;
+    @(negedge clk);
+    reg_scrub_interval = 1;
+    seen_at = cycle + 200;
+    while (!(scrub_last_level == level && scrub_last_lane == lane && scrub_last_addr == addr)
+           && cycle < seen_at)
+      @(posedge clk);
+    @(negedge clk);
+    level_hold[level] = 1'b1;
+    write_seen = 0;
+    while (!write_seen && cycle < seen_at) begin
+      @(posedge clk);
+      write_seen = mnt_req_valid && mnt_req_write && mnt_req_mask != 4'hF;
+    end
+    check(write_seen, "same-cycle drop: write-back waits on the held port");
+    @(negedge clk);
+    reg_scrub_interval = 0;
+    writes_before = scrub_writes;
+    corr_before = n_corr;
+    scrub_blocked_bank = 0;
+    write_meets_load = 0;
+    set_load(g0);
+    @(posedge clk);
+    load_sched = 1;
+    @(negedge clk);
+    level_hold[level] = 1'b0;
+    cycles(4);
+    wait_idle("same-cycle drop");
+    scrub_blocked_bank = -1;
+    busy_pct = saved_busy;
+    check(write_meets_load, "same-cycle drop: write-back valid on a free port as the load started");
+    check(scrub_writes == writes_before && n_corr == corr_before,
+          "same-cycle drop: write-back dropped and not counted");
+    check(ms_bank0_state == BANK_READY && ms_load_err_code == LERR_NONE,
+          "same-cycle drop: load completes");
+    check_bank(0, g0, "same-cycle drop");
+  endtask
+
+  // An uncorrectable word in the READY bank empties it, with a swap pending,
+  // first before a frame start and then in the frame start's own cycle
+  task automatic phase_ready_lost();
+    int level;
+    int lane;
+    int addr;
+    int id;
+    int first_new;
+    int lost_before;
+    int uncorr_before;
+    longint timeout;
+
+    check(reg_swap_pend && ms_bank0_state == BANK_READY && ms_bank1_state == BANK_EMPTY,
+          "ready lost: swap pending, bank 0 READY, bank 1 EMPTY");
+    lost_before = n_lost;
+    uncorr_before = n_uncorr;
+    exp_uncorr = 0;
+    next_scrub_word(level, lane, addr);
+    poison(level, lane, addr, 2, 30);
+    @(negedge clk);
+    reg_scrub_interval = 1;
+    timeout = cycle + 2000;
+    while (ms_bank0_state != BANK_EMPTY && cycle < timeout) @(posedge clk);
+    scrub_stop();
+    check(ms_bank0_state == BANK_EMPTY && ms_bank_corrupt == 2'b01 && n_lost == lost_before + 1,
+          "ready lost: bank 0 EMPTY and corrupt, one lost-bank event");
+    check(n_uncorr == uncorr_before + 1 && exp_uncorr == 1 && ms_model_id0 == 32'd0,
+          "ready lost: one uncorrectable count, MODEL_ID0 reads 0");
+    start_frame(id);
+    cycles(3);
+    check(!frames[id].valid && n_swap_taken == 0 && reg_swap_pend,
+          "ready lost, then frame start: no swap, swap pending, frame has no bank");
+    release_frame(id, 0);
+    cycles(4);
+
+    load(g1, "reload after loss");
+    check(ms_bank0_state == BANK_READY && ms_bank_corrupt == 2'b00,
+          "reload after loss: READY, corrupt bit cleared");
+
+    // Same cycle: the scrubber's find and the frame start
+    lost_before = n_lost;
+    find_meets_swap = 0;
+    next_scrub_word(level, lane, addr);
+    poison(level, lane, addr, 0, 38);
+    @(negedge clk);
+    reg_scrub_interval = 1;
+    timeout = cycle + 2000;
+    while (u_model_store.u_scrubber.state_q != 3'd3 && cycle < timeout) @(negedge clk);
+    @(posedge clk);
+    first_new = frames.size();
+    sof_sched = 1;
+    while (frames.size() == first_new && cycle < timeout) @(posedge clk);
+    id = first_new;
+    scrub_stop();
+    check(find_meets_swap, "same-cycle loss: the find and the frame start met in one cycle");
+    check(!frames[id].valid && n_swap_taken == 0 && reg_swap_pend,
+          "same-cycle loss: swap not taken, frame has no bank, swap pending");
+    check(ms_bank0_state == BANK_EMPTY && ms_bank_corrupt == 2'b01 && n_lost == lost_before + 1,
+          "same-cycle loss: bank 0 EMPTY and corrupt");
+    release_frame(id, 0);
+    cycles(4);
+    load(g1, "reload after same-cycle loss");
+    check(ms_bank0_state == BANK_READY && ms_bank_corrupt == 2'b00,
+          "reload after same-cycle loss: READY and clean");
+  endtask
+
   // Phase B: loads beside a LIVE bank, swaps and frame counts
   task automatic phase_swaps();
     int f, h, j, k;
+    int writes_bank0_before;
     int ok_before;
     int err_before;
     longint timeout;
@@ -1135,6 +1291,7 @@ module tb_model_store;
     load_sched = 1;
     cycles(IMG_BEATS / 2);
     check(ms_load_busy && ms_load_bank == 1'b1, "busy: load into bank 1 running");
+    check(ms_model_id1 == 32'd0, "busy: MODEL_ID1 reads 0 while LOADING");
     @(posedge clk);
     load_sched = 1;
     cycles(4);
@@ -1154,6 +1311,7 @@ module tb_model_store;
     release_all();
 
     // Load command in the same cycle as a frame start with a swap pending
+    writes_bank0_before = loader_writes_bank[0];
     take_snapshot();
     start_frame(f);
     check(frames[f].bank == 1'b0 && frames[f].valid, "same cycle: frame f on bank 0");
@@ -1169,7 +1327,7 @@ module tb_model_store;
           "same cycle: bank 1 LIVE, bank 0 RETIRING");
     check(ms_load_busy && ms_load_bank == 1'b0, "same cycle: load targets bank 0 after the swap");
     cycles(2000);
-    check(ms_bank0_state == BANK_RETIRING && loader_writes_bank[0] == IMG_BODY_BEATS * 2,
+    check(ms_bank0_state == BANK_RETIRING && loader_writes_bank[0] == writes_bank0_before,
           "same cycle: no write while frame f holds bank 0");
     check_unchanged(0, "same cycle, before release");
     release_frame(f, 1);
@@ -1270,6 +1428,7 @@ module tb_model_store;
         "bad_base1",
         "bad_base3"
     };
+    string crc_top_names[] = '{"bad_crc_low", "bad_crc_high"};
     int err_before;
     int asked_before;
     int writes_before;
@@ -1303,6 +1462,16 @@ module tb_model_store;
         "crc: LERR_CRC, bank 0 EMPTY");
     check(loader_writes - writes_before == IMG_BODY_BEATS, "crc: whole body written");
 
+    // A correct CRC with a bit set above bit 31 of the last beat
+    foreach (crc_top_names[n]) begin
+      err_before = n_load_err;
+      load(image_index(crc_top_names[n]), crc_top_names[n]);
+      check(
+          ms_load_err_code == LERR_CRC && ms_bank0_state == BANK_EMPTY
+            && n_load_err == err_before + 1 && ms_model_id0 == 32'd0,
+          {crc_top_names[n], ": upper part of the CRC beat not zero, LERR_CRC, bank 0 EMPTY"});
+    end
+
     // Read errors in a body beat and in a header beat
     beat = (longint'(images[g3].addr) >> 4) + longint'(IMG_HDR_BEATS) + 64'd37;
     read_error[beat] = 1;
@@ -1325,6 +1494,7 @@ module tb_model_store;
     load(image_index("bad_crc"), "ready target");
     check(ms_bank0_state == BANK_EMPTY && ms_load_err_code == LERR_CRC,
           "ready target: failed load leaves it EMPTY");
+    check(ms_model_id0 == 32'd0, "ready target: MODEL_ID0 reads 0 once EMPTY");
     check_unchanged(1, "failed loads");
     frames_on = 0;
     release_all();
@@ -1345,6 +1515,8 @@ module tb_model_store;
     int corr_before;
     int uncorr_before;
     int reads_before;
+    int lost_before;
+    int id;
     longint timeout;
     logic [CODE_W-1:0] fixed;
 
@@ -1378,17 +1550,21 @@ module tb_model_store;
         poison(level, lane, word_addr(bank, slot, node, level), $urandom_range(CODE_W - 1));
       end
     end
+    // Uncorrectable words go into the LIVE bank 1, because one in the READY
+    // bank would empty it before the sweep ends.
+    check(ms_bank0_state == BANK_READY && ms_bank1_state == BANK_LIVE,
+          "scrub: bank 0 READY and bank 1 LIVE before the sweep");
     for (int n = 0; n < 3; n++) begin
       level = $urandom_range(DEPTH);
       lane  = $urandom_range(LANES - 1);
       slot  = $urandom_range(SLOTS - 1);
       node  = $urandom_range((1 << level) - 1);
-      if (ref_decode(lmem[level][lane][word_addr(0, slot, node, level)], fixed) == 0) begin
+      if (ref_decode(lmem[level][lane][word_addr(1, slot, node, level)], fixed) == 0) begin
         bit_a = $urandom_range(CODE_W - 1);
         bit_b = (bit_a + 1 + $urandom_range(CODE_W - 2)) % CODE_W;
-        poison(level, lane, word_addr(0, slot, node, level), bit_a, bit_b);
-        overrides[word_key(level, lane, word_addr(0, slot, node, level))] =
-            lmem[level][lane][word_addr(0, slot, node, level)];
+        poison(level, lane, word_addr(1, slot, node, level), bit_a, bit_b);
+        overrides[word_key(level, lane, word_addr(1, slot, node, level))] =
+            lmem[level][lane][word_addr(1, slot, node, level)];
       end
     end
     corr_before = n_corr;
@@ -1417,14 +1593,19 @@ module tb_model_store;
     check(scrub_bad_writes == 0, "scrub: every write-back is the corrected word in place");
     check_bank(0, g0, "scrub");
     check_bank(1, g2, "scrub");
-    check(ms_bank_corrupt == 2'b01, "scrub: bank 0 corrupt, bank 1 clean");
+    check(ms_bank_corrupt == 2'b10 && ms_bank0_state == BANK_READY,
+          "scrub: bank 1 corrupt and still LIVE, bank 0 clean");
 
-    // A lane read's uncorrectable word marks its bank
+    // An uncorrectable word reported by a lane read marks its bank, and one
+    // in the READY bank empties it like a scrubber find
+    lost_before = n_lost;
     @(posedge clk);
     derr_sched = 1;
-    derr_bank_sched = 1;
+    derr_bank_sched = 0;
     cycles(3);
-    check(ms_bank_corrupt == 2'b11, "lane error: bank 1 corrupt");
+    check(ms_bank_corrupt == 2'b11 && ms_bank0_state == BANK_EMPTY && n_lost == lost_before + 1,
+          "lane error: READY bank 0 corrupt and EMPTY, one lost-bank event");
+    check(ms_model_id0 == 32'd0, "lane error: MODEL_ID0 reads 0");
 
     // Only a successful load clears the bit
     load(image_index("bad_crc"), "corrupt");
@@ -1464,17 +1645,41 @@ module tb_model_store;
         ref_encode(body_word(g2, w)) ^ (39'd1 << bit_a) ^ (39'd1 << bit_b);
     check_bank(0, g2, "ecc double");
     uncorr_before = n_uncorr;
+    lost_before = n_lost;
     exp_uncorr = 0;
     clear_visited();
     @(negedge clk);
     reg_scrub_interval = 1;
     timeout = cycle + 40 * BANK_WORDS;
-    while (visited_words[0] < BANK_WORDS && cycle < timeout) @(posedge clk);
+    while (visited_words[0] < BANK_WORDS && ms_bank0_state != BANK_EMPTY && cycle < timeout) begin
+      @(posedge clk);
+    end
     scrub_stop();
     check(exp_uncorr >= 1 && n_uncorr - uncorr_before == exp_uncorr && ms_bank_corrupt[0],
           "ecc double: found by the scrubber, bank 0 corrupt");
+    check(ms_bank0_state == BANK_EMPTY && n_lost == lost_before + 1 && ms_model_id0 == 32'd0,
+          "ecc double: the READY bank is EMPTY, one lost-bank event, MODEL_ID0 reads 0");
     check_bank(0, g2, "ecc double after scrub");
     overrides.delete();
+
+    // A swap requested after the loss finds no READY bank and waits for the
+    // next good load
+    request_swap();
+    start_frame(id);
+    cycles(3);
+    check(frames[id].valid && frames[id].bank == 1'b1 && reg_swap_pend && ms_bank1_state == BANK_LIVE,
+          "lost bank, then swap: frame stays on bank 1, swap pending");
+    release_frame(id, 1);
+    cycles(4);
+    load(g3, "reload after loss");
+    check(ms_bank0_state == BANK_READY && ms_bank_corrupt == 2'b10,
+          "reload after loss: bank 0 READY and clean");
+    start_frame(id);
+    cycles(3);
+    check(frames[id].valid && frames[id].bank == 1'b0 && !reg_swap_pend && sof_fields_match(g3),
+          "reload after loss: the pending swap takes the new model");
+    release_frame(id, 1);
+    cycles(4);
   endtask
 
   // Word w of the body in image order: level, node, tree
