@@ -30,8 +30,11 @@ rtl/hbd_ram_1r1w.v
 rtl/hbd_ram_sp.v
 rtl/hbd_recorder.v
 rtl/hbd_regs.v
+rtl/hbd_regs_apb.v
 rtl/hbd_regs_check.v
+rtl/hbd_regs_control.v
 rtl/hbd_regs_counters.v
+rtl/hbd_regs_frame.v
 rtl/hbd_rst_sync.v
 rtl/hbd_scorer.v
 rtl/hbd_scrubber.v

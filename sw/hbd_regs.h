@@ -76,6 +76,7 @@
 #define HBD_REG_CNT_INJECTED             0x240u
 #define HBD_REG_CNT_DECIDED              0x244u
 #define HBD_REG_REC_INFLIGHT             0x248u
+#define HBD_REG_CNT_TRIG_LATE            0x24Cu
 
 /* Values */
 #define HBD_HBD_ID_VALUE                 0x48424454u
@@ -101,6 +102,7 @@
 #define HBD_STAT_BANK1_LSB               12
 #define HBD_STAT_CORRUPT0                16
 #define HBD_STAT_CORRUPT1                17
+#define HBD_STAT_TRIG_LATE               18
 
 /* Interrupt sources (IRQ_STATUS and IRQ_ENABLE bits) */
 #define HBD_IRQ_TRIGGER                  0
@@ -117,7 +119,9 @@
 #define HBD_IRQ_INJ_DONE                 11
 #define HBD_IRQ_INJ_ERR                  12
 #define HBD_IRQ_SWAP                     13
-#define HBD_IRQ_W                        14
+#define HBD_IRQ_TRIG_LATE                14
+#define HBD_IRQ_BANK_LOST                15
+#define HBD_IRQ_W                        16
 
 /* Field positions */
 #define HBD_PERSIST_K_LSB                0

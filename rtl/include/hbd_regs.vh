@@ -72,6 +72,7 @@ localparam [11:0] REG_CNT_LOADS_ERR = 12'h23C;
 localparam [11:0] REG_CNT_INJECTED  = 12'h240;
 localparam [11:0] REG_CNT_DECIDED   = 12'h244;
 localparam [11:0] REG_REC_INFLIGHT  = 12'h248;
+localparam [11:0] REG_CNT_TRIG_LATE = 12'h24C;
 
 // VALUES
 localparam [31:0] HBD_ID_VALUE = 32'h4842_4454;
@@ -97,6 +98,7 @@ localparam integer STAT_BANK0_LSB   = 8;                         // 3-bit bank s
 localparam integer STAT_BANK1_LSB   = 12;
 localparam integer STAT_CORRUPT0    = 16;
 localparam integer STAT_CORRUPT1    = 17;
+localparam integer STAT_TRIG_LATE   = 18;                         // sticky, cleared by CNT_CLR
 
 // Interrupt sources (IRQ_STATUS and IRQ_ENABLE bits)
 localparam integer IRQ_TRIGGER    = 0;
@@ -113,7 +115,9 @@ localparam integer IRQ_DISCARD    = 10;
 localparam integer IRQ_INJ_DONE   = 11;
 localparam integer IRQ_INJ_ERR    = 12;
 localparam integer IRQ_SWAP       = 13;
-localparam integer IRQ_W          = 14;
+localparam integer IRQ_TRIG_LATE  = 14;
+localparam integer IRQ_BANK_LOST  = 15;
+localparam integer IRQ_W          = 16;
 
 // Field positions
 localparam integer PERSIST_K_LSB   = 0;                          // 5 bits

@@ -25,12 +25,13 @@ for variant in default large; do
     default) params="" ;;
     large) params="-GLANES=4 -GTREES=512 -GDEPTH=8 -GTILE_MAX=1024" ;;
   esac
-  verilator --binary --timing --assert -j 0 \
+  verilator --binary --timing --assert -j 2 \
     --x-initial unique --x-assign unique \
     -Irtl/include --top-module tb_regs $params \
     --Mdir "$build/obj_$variant" -o tb_regs \
     -CFLAGS -O0 \
-    "$build/hbd_regs_h.sv" rtl/hbd_regs_check.v rtl/hbd_regs_counters.v rtl/hbd_regs.v \
+    "$build/hbd_regs_h.sv" rtl/hbd_regs_check.v rtl/hbd_regs_counters.v rtl/hbd_regs_apb.v \
+    rtl/hbd_regs_frame.v rtl/hbd_regs_control.v rtl/hbd_regs.v \
     dv/bind/hbd_regs_checker.sv dv/unit/regs/tb_regs.sv \
     > "$build/build_$variant.log" 2>&1 || { cat "$build/build_$variant.log"; exit 1; }
   "$build/obj_$variant/tb_regs" +verilator+seed+1 +verilator+rand+reset+2 \

@@ -122,7 +122,9 @@ module tb_regs #(
   localparam int EV_INJ_FRAME = 17;
   localparam int EV_INJ_DONE = 18;
   localparam int EV_INJ_ERR = 19;
-  localparam int EVENTS = 20;
+  localparam int EV_TRIG_LATE = 20;
+  localparam int EV_BANK_LOST = 21;
+  localparam int EVENTS = 22;
   logic [EVENTS-1:0] ev = '0;
 
   hbd_regs #(
@@ -224,7 +226,9 @@ module tb_regs #(
       .ev_ecc_uncorr_scrub(ev[EV_ECC_UNCORR_SCRUB]),
       .ev_inj_frame       (ev[EV_INJ_FRAME]),
       .ev_inj_done        (ev[EV_INJ_DONE]),
-      .ev_inj_err         (ev[EV_INJ_ERR])
+      .ev_inj_err         (ev[EV_INJ_ERR]),
+      .ev_trig_late       (ev[EV_TRIG_LATE]),
+      .ev_bank_lost       (ev[EV_BANK_LOST])
   );
 
   // CHECK COUNTS
@@ -287,9 +291,9 @@ module tb_regs #(
     add("BUILD0", HBD_REG_BUILD0, K_RO, SPEC_BUILD0, 32'hFFFF_FFFF);
     add("BUILD1", HBD_REG_BUILD1, K_RO, SPEC_BUILD1, 32'hFFFF_FFFF);
     add("CTRL", HBD_REG_CTRL, K_WO, 32'd0, 32'h0000_007F);
-    add("STATUS", HBD_REG_STATUS, K_RO, 32'd0, 32'h0003_777F);
-    add("IRQ_STATUS", HBD_REG_IRQ_STATUS, K_W1C, 32'd0, 32'h0000_3FFF);
-    add("IRQ_ENABLE", HBD_REG_IRQ_ENABLE, K_RW, 32'd0, 32'h0000_3FFF);
+    add("STATUS", HBD_REG_STATUS, K_RO, 32'd0, 32'h0007_777F);
+    add("IRQ_STATUS", HBD_REG_IRQ_STATUS, K_W1C, 32'd0, 32'h0000_FFFF);
+    add("IRQ_ENABLE", HBD_REG_IRQ_ENABLE, K_RW, 32'd0, 32'h0000_FFFF);
     add("LOAD_STATUS", HBD_REG_LOAD_STATUS, K_RO, 32'd0, 32'h0000_010F);
     add("INJ_STATUS", HBD_REG_INJ_STATUS, K_RO, 32'd0, 32'h8000_FFFF);
     add("FRAME_NUM", HBD_REG_FRAME_NUM, K_RO, 32'd0, 32'hFFFF_FFFF);
@@ -332,6 +336,7 @@ module tb_regs #(
       add($sformatf("CNT_%0d", i), HBD_REG_CNT_ACCEPTED + 4 * i, K_RO, 32'd0, 32'hFFFF_FFFF);
     end
     add("REC_INFLIGHT", HBD_REG_REC_INFLIGHT, K_RO, 32'd0, 32'h0000_001F);
+    add("CNT_TRIG_LATE", HBD_REG_CNT_TRIG_LATE, K_RO, 32'd0, 32'hFFFF_FFFF);
   endfunction
 
   function automatic int find(input int unsigned offset);
@@ -604,9 +609,13 @@ module tb_regs #(
     return s;
   endfunction
 
-  // Read a counter by index
+  // Read a counter by index. Index 18 is CNT_TRIG_LATE, placed after
+  // REC_INFLIGHT.
+  localparam int CNT_TRIG_LATE_INDEX = 18;
+
   task automatic counter(input int index, output logic [31:0] value);
-    rd(HBD_REG_CNT_ACCEPTED + 4 * index, value);
+    rd(index == CNT_TRIG_LATE_INDEX ? HBD_REG_CNT_TRIG_LATE : HBD_REG_CNT_ACCEPTED + 4 * index,
+       value);
   endtask
 
   // Drive the given events for one cycle at the current negedge
@@ -775,7 +784,8 @@ module tb_regs #(
       rec_ring_wr = 16'($urandom());
       rec_inflight = 5'($urandom());
       want = {
-        14'd0,
+        13'd0,
+        1'b0,
         bank_corrupt,
         1'b0,
         bank1_state,
@@ -919,15 +929,17 @@ module tb_regs #(
         EV_ECC_UNCORR_SCRUB: HBD_IRQ_ECC_UNCORR,
         EV_INJ_FRAME: -1,
         EV_INJ_DONE: HBD_IRQ_INJ_DONE,
-        EV_INJ_ERR: HBD_IRQ_INJ_ERR
+        EV_INJ_ERR: HBD_IRQ_INJ_ERR,
+        EV_TRIG_LATE: HBD_IRQ_TRIG_LATE,
+        EV_BANK_LOST: HBD_IRQ_BANK_LOST
     };
-    wr(HBD_REG_IRQ_ENABLE, 32'h3FFF);
+    wr(HBD_REG_IRQ_ENABLE, 32'hFFFF);
     for (int e = 0; e < EVENTS; e++) begin
       want = (src_of[e] < 0) ? 32'd0 : 32'(1 << src_of[e]);
       pulse_events(EVENTS'(1) << e);
       expect_rd(HBD_REG_IRQ_STATUS, want, $sformatf("IRQ_STATUS after event %0d", e));
       check(irq == (want != 0), $sformatf("irq_o after event %0d", e));
-      wr(HBD_REG_IRQ_STATUS, 32'h3FFF);
+      wr(HBD_REG_IRQ_STATUS, 32'hFFFF);
       check(!irq, "irq_o low after clear");
     end
     // lane ECC counts raise the ECC bits
@@ -939,7 +951,7 @@ module tb_regs #(
     ecc_uncorr_cnt = 0;
     expect_rd(HBD_REG_IRQ_STATUS, 32'(1 << HBD_IRQ_ECC_CORR | 1 << HBD_IRQ_ECC_UNCORR),
               "lane ECC counts raise ECC_CORR and ECC_UNCORR");
-    wr(HBD_REG_IRQ_STATUS, 32'h3FFF);
+    wr(HBD_REG_IRQ_STATUS, 32'hFFFF);
     // irq_o follows the enable
     wr(HBD_REG_IRQ_ENABLE, 32'(1 << HBD_IRQ_TRIGGER));
     pulse_events(EVENTS'(1) << EV_DECISION);
@@ -947,7 +959,7 @@ module tb_regs #(
     check(!irq, "disabled source keeps irq_o low");
     wr(HBD_REG_IRQ_ENABLE, 32'(1 << HBD_IRQ_DECISION));
     check(irq, "enabling a set bit raises irq_o");
-    wr(HBD_REG_IRQ_ENABLE, 32'h3FFF);
+    wr(HBD_REG_IRQ_ENABLE, 32'hFFFF);
     // W1C clears only the bits written as 1
     pulse_events(EVENTS'(1) << EV_TRIGGER);
     wr(HBD_REG_IRQ_STATUS, 32'(1 << HBD_IRQ_DECISION));
@@ -971,10 +983,10 @@ module tb_regs #(
     begin
       bit err;
       logic [31:0] unused;
-      apb(1'b1, HBD_REG_IRQ_STATUS, 32'h3FFF, 4'b0010, unused, err);
+      apb(1'b1, HBD_REG_IRQ_STATUS, 32'hFFFF, 4'b0010, unused, err);
     end
     expect_rd(HBD_REG_IRQ_STATUS, 32'(1 << HBD_IRQ_TRIGGER), "W1C honors byte strobes");
-    wr(HBD_REG_IRQ_STATUS, 32'h3FFF);
+    wr(HBD_REG_IRQ_STATUS, 32'hFFFF);
     wr(HBD_REG_IRQ_ENABLE, 32'd0);
   endtask
 
@@ -1002,7 +1014,9 @@ module tb_regs #(
         EV_ECC_UNCORR_SCRUB: 13,
         EV_INJ_FRAME: 16,
         EV_INJ_DONE: -1,
-        EV_INJ_ERR: -1
+        EV_INJ_ERR: -1,
+        EV_TRIG_LATE: CNT_TRIG_LATE_INDEX,
+        EV_BANK_LOST: -1
     };
     wr(HBD_REG_CTRL, 32'(1 << HBD_CTRL_CNT_CLR));
     for (int e = 0; e < EVENTS; e++) begin
@@ -1066,12 +1080,107 @@ module tb_regs #(
     counter(0, got);
     check(got == 32'd1, "counter write has no effect");
     // wrap at 2^32
-    force dut.u_counters.g_cnt[0].cnt_q = 32'hFFFF_FFFE;
+    force dut.u_control.u_counters.g_cnt[0].cnt_q = 32'hFFFF_FFFE;
     idle(1);
-    release dut.u_counters.g_cnt[0].cnt_q;
+    release dut.u_control.u_counters.g_cnt[0].cnt_q;
     repeat (3) pulse_events(EVENTS'(1) << EV_ACCEPT);
     counter(0, got);
     check(got == 32'd1, $sformatf("counter wraps at 2^32: %08h", got));
+  endtask
+
+  // STATUS.TRIG_LATE is sticky until CTRL.CNT_CLR, and a late decision in
+  // the clear cycle keeps it set
+  task automatic test_trig_late_status();
+    logic [31:0] got;
+    wr(HBD_REG_CTRL, 32'(1 << HBD_CTRL_CNT_CLR));
+    wr(HBD_REG_IRQ_STATUS, 32'hFFFF);
+    expect_rd(HBD_REG_STATUS, 32'd0, "TRIG_LATE clear after CNT_CLR");
+    pulse_events(EVENTS'(1) << EV_TRIG_LATE);
+    idle(20);
+    expect_rd(HBD_REG_STATUS, 32'(1 << HBD_STAT_TRIG_LATE), "STATUS.TRIG_LATE set and held");
+    expect_rd(HBD_REG_IRQ_STATUS, 32'(1 << HBD_IRQ_TRIG_LATE), "IRQ_TRIG_LATE set");
+    wr(HBD_REG_IRQ_STATUS, 32'hFFFF);
+    expect_rd(HBD_REG_STATUS, 32'(1 << HBD_STAT_TRIG_LATE), "W1C of IRQ_STATUS keeps TRIG_LATE");
+    counter(CNT_TRIG_LATE_INDEX, got);
+    check(got == 32'd1, $sformatf("CNT_TRIG_LATE counts one late decision: %0d", got));
+    wr(HBD_REG_CTRL, 32'(1 << HBD_CTRL_CNT_CLR));
+    expect_rd(HBD_REG_STATUS, 32'd0, "CNT_CLR clears STATUS.TRIG_LATE");
+    counter(CNT_TRIG_LATE_INDEX, got);
+    check(got == 32'd0, "CNT_CLR clears CNT_TRIG_LATE");
+    fork
+      wr(HBD_REG_CTRL, 32'(1 << HBD_CTRL_CNT_CLR));
+      begin
+        @(negedge clk);
+        pulse_events(EVENTS'(1) << EV_TRIG_LATE);
+      end
+    join
+    expect_rd(HBD_REG_STATUS, 32'(1 << HBD_STAT_TRIG_LATE),
+              "late decision in the clear cycle keeps TRIG_LATE set");
+    counter(CNT_TRIG_LATE_INDEX, got);
+    check(got == 32'd1, $sformatf("late decision in the clear cycle counts: %0d", got));
+    wr(HBD_REG_CTRL, 32'(1 << HBD_CTRL_CNT_CLR));
+    wr(HBD_REG_IRQ_STATUS, 32'hFFFF);
+    expect_rd(HBD_REG_STATUS, 32'd0, "TRIG_LATE clear at the end");
+  endtask
+
+  // The ring configuration pulse is high in the cycle after the access edge
+  // of a RING_BASE or RING_SIZE write, with the new value already on the
+  // ring ports, so the recorder restarts its pointers on the new ring.
+  longint unsigned ring_pulse_edges[$];
+  logic [31:0] ring_base_at_pulse[$];
+  logic [15:0] ring_size_at_pulse[$];
+
+  always @(posedge clk) begin
+    if (rst_n && ring_cfg_wr === 1'b1) begin
+      ring_pulse_edges.push_back(longint'(cyc) + 1);
+      ring_base_at_pulse.push_back(ring_base);
+      ring_size_at_pulse.push_back(ring_size);
+    end
+  end
+
+  task automatic test_ring_pulse_timing();
+    logic [31:0] base_value;
+    logic [15:0] size_value;
+    longint unsigned edge_of_write;
+    for (int rep = 0; rep < 4; rep++) begin
+      base_value = {24'($urandom_range(32'hFF_FFFF)), 8'h00};
+      size_value = 16'($urandom_range(16'hFFFF, 2));
+      ring_pulse_edges.delete();
+      ring_base_at_pulse.delete();
+      ring_size_at_pulse.delete();
+      idle($urandom_range(3));
+      if (rep % 2 == 0) begin
+        wr(HBD_REG_RING_BASE, base_value);
+        edge_of_write = longint'(last_access_edge);
+        idle(4);
+        check(ring_pulse_edges.size() == 1 && ring_pulse_edges[0] == edge_of_write + 1, $sformatf(
+              "RING_BASE write at edge %0d: one pulse seen at edge %0d (%0d pulses, first at %0d)",
+              edge_of_write, edge_of_write + 1, ring_pulse_edges.size(),
+              ring_pulse_edges.size() != 0 ? ring_pulse_edges[0] : 0));
+        check(ring_base_at_pulse.size() == 1 && ring_base_at_pulse[0] == base_value,
+              "RING_BASE holds the new base at the pulse");
+      end else begin
+        wr(HBD_REG_RING_SIZE, {16'd0, size_value});
+        edge_of_write = longint'(last_access_edge);
+        idle(4);
+        check(ring_pulse_edges.size() == 1 && ring_pulse_edges[0] == edge_of_write + 1, $sformatf(
+              "RING_SIZE write at edge %0d: one pulse seen at edge %0d (%0d pulses, first at %0d)",
+              edge_of_write, edge_of_write + 1, ring_pulse_edges.size(),
+              ring_pulse_edges.size() != 0 ? ring_pulse_edges[0] : 0));
+        check(ring_size_at_pulse.size() == 1 && ring_size_at_pulse[0] == size_value,
+              "RING_SIZE holds the new size at the pulse");
+      end
+    end
+    // other writes never pulse
+    ring_pulse_edges.delete();
+    wr(HBD_REG_RING_RD, 32'd3);
+    wr(HBD_REG_INJ_ADDR, 32'h10);
+    idle(4);
+    check(ring_pulse_edges.size() == 0, "no ring pulse for other writes");
+    wr(HBD_REG_RING_BASE, 32'd0);
+    wr(HBD_REG_RING_SIZE, 32'd0);
+    wr(HBD_REG_RING_RD, 32'd0);
+    wr(HBD_REG_INJ_ADDR, 32'd0);
   endtask
 
   task automatic test_apply_basic();
@@ -1234,7 +1343,7 @@ module tb_regs #(
     check(!set_valid(s), {rule, ": the model refuses the set"});
     counter(6, previous);
     write_set(s);
-    wr(HBD_REG_IRQ_STATUS, 32'h3FFF);
+    wr(HBD_REG_IRQ_STATUS, 32'hFFFF);
     wr(HBD_REG_CTRL, 32'(1 << HBD_CTRL_APPLY));
     sof(1'b0, c, geom, sc);
     frame_model++;
@@ -1245,7 +1354,7 @@ module tb_regs #(
     check(got == previous + 1, {rule, ": CNT_APPLY_REF counts"});
     expect_rd(HBD_REG_IRQ_STATUS, 32'(1 << HBD_IRQ_APPLY_ERR), {rule, ": IRQ_APPLY_ERR"});
     expect_rd(HBD_REG_STATUS, 32'd0, {rule, ": APPLY_PEND clears"});
-    wr(HBD_REG_IRQ_STATUS, 32'h3FFF);
+    wr(HBD_REG_IRQ_STATUS, 32'hFFFF);
   endtask
 
   task automatic test_refusals();
@@ -1480,6 +1589,8 @@ module tb_regs #(
     test_commands();
     test_interrupts();
     test_counters();
+    test_trig_late_status();
+    test_ring_pulse_timing();
     test_apply_basic();
     apply_against_sof(1, 1'b1, "apply at the tuser edge");
     apply_against_sof(2, 1'b1, "apply one edge previous the tuser edge");
