@@ -112,7 +112,7 @@ module hbd_trigger #(
     end
   end
 
-  assign trigger_o  = trg_out_q;
+  assign trigger_o = trg_out_q;
   assign ev_trigger = trg_rise_q;
   assign ev_trig_late = trg_late_q;
 
