@@ -251,6 +251,8 @@ module hbd_top #(
   wire ev_inj_frame;
   wire ev_inj_done;
   wire ev_inj_err;
+  wire ev_trig_late;
+  wire ev_bank_lost;
 
   wire sof_req = ing_sof_req | inj_sof_req;
 
@@ -360,7 +362,9 @@ module hbd_top #(
       .ev_ecc_uncorr_scrub(ev_ecc_uncorr_scrub),
       .ev_inj_frame(ev_inj_frame),
       .ev_inj_done(ev_inj_done),
-      .ev_inj_err(ev_inj_err)
+      .ev_inj_err(ev_inj_err),
+      .ev_trig_late(ev_trig_late),
+      .ev_bank_lost(ev_bank_lost)
   );
 
   // PIXEL INGRESS
@@ -584,7 +588,8 @@ module hbd_top #(
       .dec_injected(dec_injected),
       .dec_trig_width(dec_trig_width),
       .trigger_o(trigger_o),
-      .ev_trigger(ev_trigger)
+      .ev_trigger(ev_trigger),
+      .ev_trig_late(ev_trig_late)
   );
 
   // MODEL STORE
@@ -656,7 +661,8 @@ module hbd_top #(
       .ev_load_err(ev_load_err),
       .ev_swap(ev_swap),
       .ev_ecc_corr_scrub(ev_ecc_corr_scrub),
-      .ev_ecc_uncorr_scrub(ev_ecc_uncorr_scrub)
+      .ev_ecc_uncorr_scrub(ev_ecc_uncorr_scrub),
+      .ev_bank_lost(ev_bank_lost)
   );
 
   // AXI READ MASTER
