@@ -115,9 +115,7 @@ module hbd_regs #(
   input apb_psel;
   input apb_penable;
   input apb_pwrite;
-  /* verilator lint_off UNUSEDSIGNAL */
   input [11:0] apb_paddr;  // bits 1:0 are ignored
-  /* verilator lint_on UNUSEDSIGNAL */
   input [31:0] apb_pwdata;
   input [3:0] apb_pstrb;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -219,7 +217,6 @@ module hbd_regs #(
   input ev_inj_err;
   input ev_trig_late;
   input ev_bank_lost;
-
 
   // APB ACCESS
   wire [11:0] apb_addr;
@@ -395,7 +392,7 @@ module hbd_regs #(
   );
 
   // READ DECODE
-  // Every offset belongs to one of the two register groups.
+  // The two groups decode disjoint offsets, so their read data is ORed.
   assign dec_rdata    = frame_rdata | control_rdata;
   assign dec_mapped   = frame_mapped | control_mapped;
   assign dec_writable = frame_writable | control_writable;

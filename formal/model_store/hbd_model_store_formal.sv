@@ -74,6 +74,7 @@ module hbd_model_store_formal #(
   wire                      ev_swap;
   wire                      ev_ecc_corr_scrub;
   wire                      ev_ecc_uncorr_scrub;
+  wire                      ev_bank_lost;
 
   hbd_model_store #(
       .PIXEL_W (PIXEL_W),
@@ -143,7 +144,8 @@ module hbd_model_store_formal #(
       .ev_load_err           (ev_load_err),
       .ev_swap               (ev_swap),
       .ev_ecc_corr_scrub     (ev_ecc_corr_scrub),
-      .ev_ecc_uncorr_scrub   (ev_ecc_uncorr_scrub)
+      .ev_ecc_uncorr_scrub   (ev_ecc_uncorr_scrub),
+      .ev_bank_lost          (ev_bank_lost)
   );
 
   // RESET
@@ -236,6 +238,24 @@ module hbd_model_store_formal #(
 
 
 
+  // A scrub write-back is never made in the cycle a load starts into its bank.
+  wire scrub_write = mnt_req_valid && mnt_req_ready && mnt_req_write && (mnt_req_mask != 4'hF);
+
+  p_scrub_write_not_loading :
+  assert property (@(posedge clk) !rst_n || !scrub_write || !u_dut.load_start[write_bank]);
+
+  // A READY bank with an uncorrectable word leaves READY at once and is
+  // never made LIVE by a swap in the same cycle.
+  p_lost_bank_0 :
+  assert property (@(posedge clk)
+      !rst_n || !u_dut.ready_lost[0] || u_dut.state_next[0] == BANK_EMPTY
+      || u_dut.state_next[0] == BANK_LOADING);
+
+  p_lost_bank_1 :
+  assert property (@(posedge clk)
+      !rst_n || !u_dut.ready_lost[1] || u_dut.state_next[1] == BANK_EMPTY
+      || u_dut.state_next[1] == BANK_LOADING);
+
   // INDUCTION INVARIANTS
   // These tie the model store's and the loader's internal state to each
   // other and to the frames seen here, so that k-induction closes. They are
@@ -320,6 +340,20 @@ module hbd_model_store_formal #(
       && u_dut.u_loader.wr_addr_q[SLOT_W+u_dut.u_loader.wr_level_q] == load_bank
       && (u_dut.u_loader.wr_addr_q >> (SLOT_W + u_dut.u_loader.wr_level_q + 1)) == 0));
 
+  // The scrubber's walk stays inside the bank, and its word address holds
+  // the bank of its operation
+  i_scrub_walk :
+  assert property (@(posedge clk)
+      !rst_n || (u_dut.u_scrubber.walk_level_q <= DEPTH
+      && u_dut.u_scrubber.walk_node_max_q == (1 << u_dut.u_scrubber.walk_level_q) - 1
+      && u_dut.u_scrubber.walk_node_q <= u_dut.u_scrubber.walk_node_max_q));
+
+  i_scrub_op :
+  assert property (@(posedge clk)
+      !rst_n || u_dut.u_scrubber.state_q == 3'd0 || (u_dut.u_scrubber.op_level_q <= DEPTH
+      && u_dut.u_scrubber.op_addr_q[SLOT_W+u_dut.u_scrubber.op_level_q]
+      == u_dut.u_scrubber.op_bank_q));
+
   // Loader position implied by the body beats written so far
   localparam integer QUADS = TREES / 4;  // beats per node of one level
   localparam integer QUAD_SH = $clog2(QUADS);
@@ -396,6 +430,9 @@ module hbd_model_store_formal #(
 
   c_write_beside_held :
   cover property (@(posedge clk) rst_n && loader_write && other_bank_held != {HELD_W{1'b0}});
+
+  c_lost_at_swap :
+  cover property (@(posedge clk) rst_n && |u_dut.ready_lost && sof_req && reg_swap_pend);
 
   c_load_waits_retiring :
   cover property (@(posedge clk) rst_n && ms_load_busy && load_bank_state == BANK_RETIRING);
