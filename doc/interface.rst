@@ -496,7 +496,8 @@ in cycles the lanes leave free, walking every word of each bank that is READY,
 LIVE or RETIRING. A correctable word is rewritten, and it is counted in
 ``CNT_ECC_CORR`` when the rewrite is made. A load that starts into the bank
 before the rewrite is made, or in the same cycle, drops the rewrite, which is
-then not counted, so the loader owns the bank from its first cycle. An
+then not counted, so the loader owns the bank from its first cycle. A bank
+that becomes EMPTY before the rewrite drops it the same way. An
 uncorrectable word found by the scrubber or by a tree evaluation is counted in
 ``CNT_ECC_UNCORR`` and sets the bank's sticky corrupt bit, which only a
 successful load into that bank clears. Lane corrections are counted once per
