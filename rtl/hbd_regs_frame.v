@@ -86,9 +86,10 @@ module hbd_regs_frame #(
   input [CLASS_W-1:0] ms_sof_classes;
   output reg_ctx_valid;
   output [CTX_W-1:0] reg_ctx;
-
   input ev_inj_drop;
-  input [TCOUNT_W-1:0] inj_tiles;
+  input [TCOUNT_W-1:0] inj_tiles;  // tile count of an injected frame
+
+  // APPLY RESULTS
   output reg_apply_geom;
   output apply_pend;
   output apply_bad;

@@ -46,6 +46,8 @@ module hbd_model_store_checker #(
     input                rd_rsp_ready,
     input                rd_rsp_last,
     input [         1:0] load_start,
+    input                sc_derr_valid,
+    input                sc_derr_bank,
     input [         1:0] ready_lost,
     input                ev_bank_lost,
     input [        31:0] ms_model_id0,
@@ -290,6 +292,16 @@ module hbd_model_store_checker #(
   ))
   else fail("scrubber access to a bank that is not scrubbed");
 
+  // Lane reads of a frame without a bank report no error, so a lane error
+  // always names a bank that a frame can hold.
+  a_lane_error_held_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) sc_derr_valid |-> state_of(
+      sc_derr_bank
+  ) == LIVE || state_of(
+      sc_derr_bank
+  ) == RETIRING)
+  else fail("lane error reported for a bank that no frame can hold");
+
   a_scrub_write_not_loading :
   assert property (@(posedge clk) disable iff (!rst_n)
       scrub_req && mnt_req_write && mnt_req_ready |-> !load_start[scrub_bank])
@@ -364,6 +376,8 @@ bind hbd_model_store hbd_model_store_checker #(
     .rd_rsp_ready          (rd_rsp_ready),
     .rd_rsp_last           (rd_rsp_last),
     .load_start            (load_start),
+    .sc_derr_valid         (sc_derr_valid),
+    .sc_derr_bank          (sc_derr_bank),
     .ready_lost            (ready_lost),
     .ev_bank_lost          (ev_bank_lost),
     .ms_model_id0          (ms_model_id0),

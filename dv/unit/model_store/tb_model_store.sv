@@ -1539,6 +1539,16 @@ module tb_model_store;
     check_bank(0, g0, "ecc single");
     overrides.delete();
 
+    // An uncorrectable word reported by a lane read marks the LIVE bank it
+    // read, which stays LIVE
+    lost_before = n_lost;
+    @(posedge clk);
+    derr_sched = 1;
+    derr_bank_sched = 1;
+    cycles(3);
+    check(ms_bank_corrupt == 2'b10 && ms_bank1_state == BANK_LIVE && n_lost == lost_before,
+          "lane error: bank 1 corrupt and still LIVE");
+
     // Random single and double errors in both banks, then one full sweep
     for (int n = 0; n < 24; n++) begin
       int bank = n % 2;
@@ -1596,24 +1606,9 @@ module tb_model_store;
     check(ms_bank_corrupt == 2'b10 && ms_bank0_state == BANK_READY,
           "scrub: bank 1 corrupt and still LIVE, bank 0 clean");
 
-    // An uncorrectable word reported by a lane read marks its bank, and one
-    // in the READY bank empties it like a scrubber find
-    lost_before = n_lost;
-    @(posedge clk);
-    derr_sched = 1;
-    derr_bank_sched = 0;
-    cycles(3);
-    check(ms_bank_corrupt == 2'b11 && ms_bank0_state == BANK_EMPTY && n_lost == lost_before + 1,
-          "lane error: READY bank 0 corrupt and EMPTY, one lost-bank event");
-    check(ms_model_id0 == 32'd0, "lane error: MODEL_ID0 reads 0");
-
-    // Only a successful load clears the bit
-    load(image_index("bad_crc"), "corrupt");
-    check(ms_bank_corrupt == 2'b11, "corrupt: failed load keeps the bit");
     overrides.delete();
     load(g1, "corrupt");
-    check(ms_bank_corrupt == 2'b10 && ms_bank0_state == BANK_READY,
-          "corrupt: successful load clears bank 0");
+    check(ms_bank_corrupt == 2'b10 && ms_bank0_state == BANK_READY, "corrupt: bank 0 reloaded");
 
     // Word interval
     reads_before = scrub_reads;
@@ -1671,6 +1666,11 @@ module tb_model_store;
           "lost bank, then swap: frame stays on bank 1, swap pending");
     release_frame(id, 1);
     cycles(4);
+
+    // Only a successful load clears the corrupt bit
+    load(image_index("bad_crc"), "failed reload after loss");
+    check(ms_bank0_state == BANK_EMPTY && ms_bank_corrupt == 2'b11,
+          "failed reload after loss: the corrupt bit stays");
     load(g3, "reload after loss");
     check(ms_bank0_state == BANK_READY && ms_bank_corrupt == 2'b10,
           "reload after loss: bank 0 READY and clean");
