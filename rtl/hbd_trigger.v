@@ -86,8 +86,9 @@ module hbd_trigger #(
   reg [7:0] trg_left_q;  // edges left until the pin is cleared
   reg       trg_rise_q;
 
-  // A frame whose timer expires undecided is reported. Its decision finds no
-  // active timer when it comes and is dropped.
+  // A frame whose timer expires undecided is reported. Its decision is
+  // dropped when it comes before the next frame's last beat, but one that
+  // comes later is taken for that next frame.
   reg       trg_late_q;
 
   always @(posedge clk or negedge rst_n) begin
