@@ -462,7 +462,10 @@ asserts it in simulation. If a pixel frame's decision has nevertheless not
 arrived in time to set ``trigger_o`` at edge e0 + L, the pin stays low for
 that frame, ``STATUS.TRIG_LATE`` is set, ``CNT_TRIG_LATE`` counts the frame
 and ``IRQ_TRIG_LATE`` is raised. The late decision is dropped when it
-arrives. ``STATUS.TRIG_LATE`` stays set until ``CTRL.CNT_CLR``.
+arrives before the next accepted pixel frame's last beat. One that arrives
+later is taken for that next frame, because the trigger unit does not know
+which frame a decision belongs to. ``STATUS.TRIG_LATE`` stays set until
+``CTRL.CNT_CLR``.
 
 Model store
 -----------
