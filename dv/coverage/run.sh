@@ -181,7 +181,8 @@ for regs in default large; do
   [ $regs = large ] && params="-GLANES=4 -GTREES=512 -GDEPTH=8 -GTILE_MAX=1024"
   # shellcheck disable=SC2086
   build "regs_$regs" $unit --top-module tb_regs $params -CFLAGS -O0 \
-    "$out/inputs/hbd_regs_h.sv" rtl/hbd_regs_check.v rtl/hbd_regs_counters.v rtl/hbd_regs.v \
+    "$out/inputs/hbd_regs_h.sv" rtl/hbd_regs_check.v rtl/hbd_regs_counters.v rtl/hbd_regs_apb.v \
+    rtl/hbd_regs_frame.v rtl/hbd_regs_control.v rtl/hbd_regs.v \
     dv/bind/hbd_regs_checker.sv $tests/regs/tb_regs.sv
 done
 

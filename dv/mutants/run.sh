@@ -13,6 +13,7 @@ limit=${MUTANT_TIMEOUT:-1200} # wall-clock seconds per test run
 check=0
 if [ "${1:-}" = --check ]; then
   check=1
+  out=build/mutants/check
   shift
 fi
 wanted=" $* "
