@@ -5,7 +5,9 @@ module hbd_regs_checker #(
     parameter int CTX_FRAME_LSB = 0,
     parameter int CTRL_APPLY = 0,
     parameter int CTRL_SWAP = 1,
-    parameter int CTRL_TS_LOAD = 6
+    parameter int CTRL_TS_LOAD = 6,
+    parameter logic [11:0] REG_RING_BASE = 12'h0B0,
+    parameter logic [11:0] REG_RING_SIZE = 12'h0B4
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -135,6 +137,15 @@ module hbd_regs_checker #(
   a_ring_config_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) reg_ring_cfg_wr |=> !reg_ring_cfg_wr);
 
+  // The pulse follows the access edge of a ring register write by one cycle
+  wire ring_cfg_access = access && apb_pwrite && ({apb_paddr[11:2], 2'b00} == REG_RING_BASE
+      || {apb_paddr[11:2], 2'b00} == REG_RING_SIZE);
+
+  a_ring_config_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> reg_ring_cfg_wr == $past(
+      ring_cfg_access
+  ));
+
   a_swap_set :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_bits[CTRL_SWAP] |=> reg_swap_pend);
 
@@ -151,7 +162,9 @@ bind hbd_regs hbd_regs_checker #(
     .CTX_FRAME_LSB(CTX_FRAME_LSB),
     .CTRL_APPLY   (CTRL_APPLY),
     .CTRL_SWAP    (CTRL_SWAP),
-    .CTRL_TS_LOAD (CTRL_TS_LOAD)
+    .CTRL_TS_LOAD (CTRL_TS_LOAD),
+    .REG_RING_BASE(REG_RING_BASE),
+    .REG_RING_SIZE(REG_RING_SIZE)
 ) u_hbd_regs_checker (
     .clk(clk),
     .rst_n(rst_n),
