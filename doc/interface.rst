@@ -312,22 +312,22 @@ non-empty entries of its history (see `History`_).
      - default (flag set) when
    * - 0
      - LOGFLUX_A
-     - 17
-     - log2 N_A
+     - 18
+     - log2 N_A - 2t (log2 of the mean pixel value over the tile)
      - -2^23 when N_A = 0
    * - 1, 2
      - CX_A, CY_A
-     - 22
+     - 23
      - M10 / (N T), M01 / (N T)
-     - 2^21 (one half) when N_A = 0
+     - 2^22 (one half) when N_A = 0
    * - 3, 4
      - VARX_A, VARY_A
-     - 22
+     - 25
      - mu20 / (N² T²), mu02 / (N² T²)
      - 0 when N_A = 0
    * - 5
      - COV_A
-     - 22
+     - 25
      - mu11 / (N² T²)
      - 0 when N_A = 0
    * - 6
@@ -357,17 +357,17 @@ non-empty entries of its history (see `History`_).
      - never
    * - 17
      - FRAC_B
-     - 17
+     - 18
      - log2 N_B - log2 N_A
      - -2^23 when N_B = 0
    * - 18
      - DLOGFLUX
-     - 17
+     - 20
      - log2 N_A - log2 N_A,prev
      - 0 when N_A = 0, no history or prev empty
    * - 19
      - DLOGMIN
-     - 17
+     - 20
      - log2 N_A - log2 min
      - 0 when N_A = 0 or no non-empty entry
    * - 20
@@ -377,12 +377,12 @@ non-empty entries of its history (see `History`_).
      - 0 when no history
    * - 21, 22
      - DCX, DCY
-     - 22
+     - 23
      - (M10 N_p - M10_p N) / (N N_p T), same with M01 (all set)
      - 0 when N_A = 0, no history or prev empty
    * - 23, 24
      - OFFX_B, OFFY_B
-     - 22
+     - 23
      - (M10_B N_A - M10_A N_B) / (N_A N_B T), same with M01
      - 0 when N_B = 0
    * - 25 to 31
@@ -393,11 +393,44 @@ non-empty entries of its history (see `History`_).
 
 Every feature computed from divisions is correctly rounded. The logarithms
 come from a table-interpolated unit whose unrounded result lies within
-2^-29 of log2, so a log2 feature (slots 0, 7, 17, 18, 19) is correctly rounded
-except in rare near-tie cases, where it is 1 LSB off. Differences of
-logarithms are taken before rounding, from the unrounded values. A single
-bright pixel gives VARX_B = VARY_B = COV_B = 0 exactly and ELONG_B takes its
-default.
+2^-32 of log2 N. That is 2^-12 of an LSB at F = 20, so a log2 feature (slots
+0, 7, 17, 18, 19) is correctly rounded except in near-tie cases, where it is
+1 LSB off. Differences of logarithms, and the offset 2t, are taken before
+rounding, from the unrounded values. A single bright pixel gives
+VARX_B = VARY_B = COV_B = 0 exactly and ELONG_B takes its default.
+
+Feature ranges
+~~~~~~~~~~~~~~
+
+Each F is the largest for which the feature's range fits 24 bits, for
+6 <= t <= 10 and pixel values below 2^PIXEL_W (PIXEL_W <= 16). FRAC_B,
+DLOGFLUX and DLOGMIN are the exceptions, because their full range is far wider
+than their use, and the clamp saturates them. The ranges follow from the
+weights I being non-negative and the coordinates u and v lying in [0, T - 1]:
+
+- CX and CY are weighted means of u/T and v/T, so they lie in [0, 1 - 1/T].
+  At F = 23 the largest value is 2^23 - 2^(23 - t).
+- OFFX_B equals CX_B - CX_A, DCX equals CX - CX_prev, and likewise in y, so
+  their magnitude is at most 1 - 1/T.
+- VARX and VARY are weighted variances of a value in [0, 1 - 1/T], so they
+  lie in [0, (1 - 1/T)² / 4]. The covariance is at most the geometric mean of
+  the two variances in magnitude, so abs(COV) <= (1 - 1/T)² / 4. At F = 25
+  these are at most 2^23 (1 - 1/T)², below 2^23 - 1.
+- ELONG lies in [-1, 1] because mu20 and mu02 are never negative, and the
+  areas lie in [0, 1] because NB and NS are at most T².
+- LOGFLUX has 1 <= N <= T² (2^PIXEL_W - 1), so -2t <= v < PIXEL_W, within
+  [-20, 16). F = 18 covers [-32, 32).
+- FRAC_B is never positive, because the bright pixels are a subset of the
+  tile's pixels and N_B <= N_A. With N_B >= 1 it lies above -(2t + PIXEL_W), which reaches
+  -36. Values below -32 saturate at -2^23, the value of the default, which the
+  flag tells apart.
+- DLOGFLUX and DLOGMIN are differences of two log2 N_A, so they lie within
+  +-(2t + PIXEL_W) in principle. A flux change of more than a factor 256 is
+  outside normal use, so we take F = 20 and let the clamp saturate them to
+  [-8, 8 - 2^-20].
+
+The clamp is monotonic, so a saturated value compares with a threshold t as v
+itself does whenever -2^23 <= t * 2^F < 2^23 - 1.
 
 History
 -------
@@ -510,6 +543,24 @@ Then come the tree words in this order, for level d from 0 to ``DEPTH``
 
 - Node word: bits 4:0 feature index, bits 28:5 signed threshold, bits 31:29 zero.
 - Leaf word: bits 15:0 signed leaf, bits 17:16 class, bits 31:18 zero.
+
+Every ground tool that builds an image must store a real threshold t of a
+feature with F fraction bits as h = clamp(floor(t * 2^F), -2^23, 2^23 - 1). The
+block computes x = RNE(v * 2^F) and goes left
+when x <= h, which is when v * 2^F lies below h + 1/2 (or at h + 1/2 with h
+even). The real comparison goes left when v <= t, so the two can disagree
+only for v * 2^F between t * 2^F and h + 1/2. With h = floor(t * 2^F), h + 1/2
+is the half-LSB point nearest t * 2^F, so that band is never wider than half
+an LSB.
+
+For an integer x, x <= floor(t * 2^F) exactly when x / 2^F <= t. A
+floating-point scorer that holds t exactly and is given the block's own
+features therefore makes the block's decisions. The lower clamp is the one
+exception. A threshold with t * 2^F < -2^23 is stored as -2^23, and a feature
+at -2^23 (an empty-set default or a saturated value) then goes left, where
+the real comparison x / 2^F <= t sends it right. Ground tools should keep
+thresholds at or above -2^(23 - F) to avoid this. At the upper clamp both
+comparisons send every feature left.
 
 The last beat holds in bits 31:0 the CRC-32 of every preceding byte of the
 image, and zero above. The CRC is that of IEEE 802.3 and zlib: polynomial
