@@ -403,9 +403,9 @@ Feature ranges
 ~~~~~~~~~~~~~~
 
 Each F is the largest for which the feature's range fits 24 bits, for
-6 <= t <= 10 and pixel values below 2^PIXEL_W (PIXEL_W <= 16). FRAC_B,
-DLOGFLUX and DLOGMIN are the exceptions, because their full range is far wider
-than their use, and the clamp saturates them. The ranges follow from the
+6 <= t <= 10 and pixel values below 2^PIXEL_W (PIXEL_W <= 16). DLOGFLUX and
+DLOGMIN are the exception, because their full range is far wider than their
+use, and the clamp saturates them. The ranges follow from the
 weights I being non-negative and the coordinates u and v lying in [0, T - 1]:
 
 - CX and CY are weighted means of u/T and v/T, so they lie in [0, 1 - 1/T].
@@ -421,9 +421,10 @@ weights I being non-negative and the coordinates u and v lying in [0, T - 1]:
 - LOGFLUX has 1 <= N <= T² (2^PIXEL_W - 1), so -2t <= v < PIXEL_W, within
   [-20, 16). F = 18 covers [-32, 32).
 - FRAC_B is never positive, because the bright pixels are a subset of the
-  tile's pixels and N_B <= N_A. With N_B >= 1 it lies above -(2t + PIXEL_W), which reaches
-  -36. Values below -32 saturate at -2^23, the value of the default, which the
-  flag tells apart.
+  tile's pixels and N_B <= N_A. Every bright pixel is above ``BRIGHT_THR`` and
+  every other pixel at or below it, so N_A < T² N_B and FRAC_B > -2t >= -20.
+  The clamp would act only below -32, where it gives -2^23, the value of the
+  default, which the flag tells apart.
 - DLOGFLUX and DLOGMIN are differences of two log2 N_A, so they lie within
   +-(2t + PIXEL_W) in principle. A flux change of more than a factor 256 is
   outside normal use, so we take F = 20 and let the clamp saturate them to
