@@ -10,16 +10,16 @@ localparam integer LOG2_LAT = 6;     // hbd_log2
 // log2 is c0 + c1 t + c2 t^2. The table holds c0, c1 and -c2 as unsigned
 // fixed point with the fraction bits given here.
 localparam integer LOG2_MANT_F = 35;                     // normalized fraction bits
-localparam integer LOG2_SEG_W  = 9;                      // 512 segments
+localparam integer LOG2_SEG_W  = 10;                     // 1024 segments
 localparam integer LOG2_T_W    = LOG2_MANT_F - LOG2_SEG_W;
 localparam integer LOG2_SQ_W   = 16;                     // top bits of t that are squared
-localparam integer LOG2_SUM_F  = 36;                     // fraction bits of the sum
-localparam integer LOG2_C0_W   = 36;
-localparam integer LOG2_C0_F   = 36;
+localparam integer LOG2_SUM_F  = 38;                     // fraction bits of the sum
+localparam integer LOG2_C0_W   = 38;
+localparam integer LOG2_C0_F   = 38;
 localparam integer LOG2_C1_W   = 32;
-localparam integer LOG2_C1_F   = 40;
+localparam integer LOG2_C1_F   = 41;
 localparam integer LOG2_C2_W   = 16;
-localparam integer LOG2_C2_F   = 34;
+localparam integer LOG2_C2_F   = 36;
 
 // Table word: {c0, c1, -c2}
 localparam integer LOG2_C2_LSB = 0;

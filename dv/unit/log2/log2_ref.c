@@ -11,17 +11,21 @@ extern "C" {
 #endif
 
 #define MAX_INST 3
-#define SEGMENTS 512
-#define SEG_BITS 9
-#define ROUND_FRAC 17
+#define SEGMENTS 1024
+#define SEG_BITS 10
+#define BOUND_LOG2 32  // |y - log2 x| must stay below 2^-BOUND_LOG2
+#define ROUNDINGS 2
+
+// binary points of the log2 features
+static const int round_frac[ROUNDINGS] = {18, 20};
 
 static uint64_t rng_state = 0xbb67ae8584caa73bull;
 static long checks_passed;
 static long checks_failed;
 static long outputs;
-static long misrounded;
+static long misrounded[ROUNDINGS];
 static long undecided;
-static double worst_error;  // in units of 2^-29
+static double worst_error;  // in units of 2^-BOUND_LOG2
 static uint64_t worst_x;
 static int worst_inst;
 static long segment_hits[MAX_INST][SEGMENTS];
@@ -52,17 +56,12 @@ void tb_fail(const char* what) {
 }
 
 // Checks y * 2^-frac_w against log2(x) in binary128, and compares the
-// 17-bit rounding of y with the correctly rounded 17-bit value.
+// rounding of y at each feature binary point with the correctly rounded value.
 void log2_check(int inst, uint64_t x, uint64_t y, int frac_w) {
   __float128 exact = log2q((__float128)x);
-  __float128 got = (__float128)y / (__float128)((uint64_t)1 << frac_w);
-  double error = (double)fabsq((got - exact) * (__float128)(1 << 29));
+  __float128 got = ldexpq((__float128)y, -frac_w);
+  double error = (double)ldexpq(fabsq(got - exact), BOUND_LOG2);
   int msb = msb_index(x);
-  int drop = frac_w - ROUND_FRAC;
-  uint64_t rounded = y >> drop;
-  uint64_t rest = y & ((1ull << drop) - 1);
-  __float128 scaled = exact * (__float128)(1 << ROUND_FRAC);
-  __float128 correct = floorq(scaled + 0.5Q);
 
   outputs++;
   if (x == 0) {
@@ -80,9 +79,16 @@ void log2_check(int inst, uint64_t x, uint64_t y, int frac_w) {
     if (offset == (1ull << (msb - SEG_BITS)) - 1 && msb > SEG_BITS) segment_ends[inst][segment] |= 2;
   }
 
-  if (rest > (1ull << (drop - 1)) || (rest == (1ull << (drop - 1)) && (rounded & 1))) rounded++;
-  if (fabsq(scaled - floorq(scaled) - 0.5Q) < 1e-20Q) undecided++;
-  if ((__float128)rounded != correct) misrounded++;
+  for (int k = 0; k < ROUNDINGS; k++) {
+    int drop = frac_w - round_frac[k];
+    uint64_t rounded = y >> drop;
+    uint64_t rest = y & ((1ull << drop) - 1);
+    __float128 scaled = ldexpq(exact, round_frac[k]);
+    __float128 correct = floorq(scaled + 0.5Q);
+    if (rest > (1ull << (drop - 1)) || (rest == (1ull << (drop - 1)) && (rounded & 1))) rounded++;
+    if (fabsq(scaled - floorq(scaled) - 0.5Q) < 1e-20Q) undecided++;
+    if ((__float128)rounded != correct) misrounded[k]++;
+  }
 
   if (error > worst_error) {
     worst_error = error;
@@ -95,8 +101,8 @@ void log2_check(int inst, uint64_t x, uint64_t y, int frac_w) {
   }
   checks_failed++;
   if (checks_failed <= 10) {
-    printf("error above 2^-29: inst %d x=%llu y=%09llx error=%.3f x 2^-29\n", inst, (unsigned long long)x,
-           (unsigned long long)y, error);
+    printf("error above 2^-%d: inst %d x=%llu y=%010llx error=%.3f x 2^-%d\n", BOUND_LOG2, inst,
+           (unsigned long long)x, (unsigned long long)y, error, BOUND_LOG2);
   }
 }
 
@@ -119,15 +125,25 @@ void tb_finish(void) {
   }
 
   // the log2 features must round correctly far more often than 99.9 %
-  if (undecided || misrounded * 1000 >= outputs) {
+  for (int k = 0; k < ROUNDINGS; k++) {
+    if (misrounded[k] * 1000 >= outputs) {
+      checks_failed++;
+    } else {
+      checks_passed++;
+    }
+  }
+  if (undecided) {
     checks_failed++;
   } else {
     checks_passed++;
   }
 
-  printf("largest error %.4f x 2^-29 (instance %d, x=%llu), %ld of %ld outputs round to 17 bits "
-         "differently, %ld undecided\n",
-         worst_error, worst_inst, (unsigned long long)worst_x, misrounded, outputs, undecided);
+  printf("largest error %.4f x 2^-%d (instance %d, x=%llu), %ld undecided\n", worst_error, BOUND_LOG2,
+         worst_inst, (unsigned long long)worst_x, undecided);
+  for (int k = 0; k < ROUNDINGS; k++) {
+    printf("F = %d: %ld of %ld outputs round differently from log2 x\n", round_frac[k], misrounded[k],
+           outputs);
+  }
   printf("%ld passed, %ld failed\n", checks_passed, checks_failed);
   fflush(stdout);
   exit(checks_failed ? 1 : 0);

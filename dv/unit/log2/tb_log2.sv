@@ -5,7 +5,8 @@ module tb_log2;
   localparam int INSTANCES = 3;
   localparam int IN_WIDTHS[INSTANCES] = '{36, 34, 24};
   localparam int INT_W = 6;
-  localparam int FRAC_W = 30;
+  localparam int FRAC_W = 34;
+  localparam int SEGMENTS = 1 << LOG2_SEG_W;
   localparam int RANDOM_OPS = 150000;
   localparam longint RESET_CYCLE = 150000;
   localparam longint WATCHDOG_CYCLES = 2000000;
@@ -93,14 +94,14 @@ module tb_log2;
         longint unsigned width;
         wait (rst_n === 1'b1);
 
-        // every input below 2^10
-        for (int k = 1; k < 1024; k++) issue(64'(k));
+        // every input up to the first exponent with two words a segment
+        for (int k = 1; k < 2 * SEGMENTS; k++) issue(64'(k));
 
         // every segment at every exponent: both ends, the middle and a
         // random point
-        for (int e = 10; e < IN_W; e++) begin
-          width = 64'd1 << (e - 9);
-          for (int s = 0; s < 512; s++) begin
+        for (int e = LOG2_SEG_W + 1; e < IN_W; e++) begin
+          width = 64'd1 << (e - LOG2_SEG_W);
+          for (int s = 0; s < SEGMENTS; s++) begin
             x = (64'd1 << e) + longint'(s) * width;
             issue(x);
             issue(x + width - 1);
