@@ -45,16 +45,19 @@ module hbd_features_flux #(
 
   localparam integer II = 16;
   localparam integer LA_W = LOG_W + 1;  // signed difference of two log2 values
-  localparam integer RND_SH = LOG_FRAC_W - FRAC_LOG;  // fraction bits dropped by rounding
+  localparam integer RND_LOG = LOG_FRAC_W - FRAC_LOG;  // fraction bits dropped at F = FRAC_LOG
+  localparam integer RND_DLOG = LOG_FRAC_W - FRAC_DLOG;  // and at F = FRAC_DLOG
+  localparam integer AREA_W = TLOG2_W + 2;  // -2t, signed
   localparam [FEAT_W-1:0] FEAT_MIN = 1 << (FEAT_W - 1);
-  localparam [DIV_SH_W-1:0] SH_AREA = FRAC_POS[DIV_SH_W-1:0];
+  localparam [FEAT_W-1:0] FEAT_MAX = ~FEAT_MIN;
+  localparam [DIV_SH_W-1:0] SH_AREA = FRAC_UNIT[DIV_SH_W-1:0];
 
   // LOG ADDER STEPS (offset T_LADD + step)
   // A rounding step takes the difference from the adder output ADD_LAT
   // cycles after the step that formed it.
   localparam integer LS_DPEAK = 0;  // P - Pp
-  localparam integer LS_RND_A = 1;  // round log2 NA
-  localparam integer LS_RND_B = 2;  // round log2 NB
+  localparam integer LS_RND_A = 1;  // round log2 NA - 2t
+  localparam integer LS_RND_B = 2;  // round log2 NB - 2t
   localparam integer LS_DFRAC = 3;  // log2 NB - log2 NA
   localparam integer LS_DFLUX = 4;  // log2 NA - log2 Np
   localparam integer LS_DMIN = 5;  // log2 NA - log2 min
@@ -175,17 +178,46 @@ module hbd_features_flux #(
   // RNE on a two's-complement value: floor by the shift, then add one when
   // the dropped part is above one half, or exactly one half with an odd
   // result.
-  function [LA_W-1:0] rnd_floor;
+  function [LA_W-1:0] rnd_floor_log;
     input [LA_W-1:0] x;
     begin
-      rnd_floor = {{RND_SH{x[LA_W-1]}}, x[LA_W-1:RND_SH]};
+      rnd_floor_log = {{RND_LOG{x[LA_W-1]}}, x[LA_W-1:RND_LOG]};
     end
   endfunction
 
-  function rnd_up;
+  function rnd_up_log;
     input [LA_W-1:0] x;
     begin
-      rnd_up = x[RND_SH-1] & (x[RND_SH] | (|x[RND_SH-2:0]));
+      rnd_up_log = x[RND_LOG-1] & (x[RND_LOG] | (|x[RND_LOG-2:0]));
+    end
+  endfunction
+
+  function [LA_W-1:0] rnd_floor_dlog;
+    input [LA_W-1:0] x;
+    begin
+      rnd_floor_dlog = {{RND_DLOG{x[LA_W-1]}}, x[LA_W-1:RND_DLOG]};
+    end
+  endfunction
+
+  function rnd_up_dlog;
+    input [LA_W-1:0] x;
+    begin
+      rnd_up_dlog = x[RND_DLOG-1] & (x[RND_DLOG] | (|x[RND_DLOG-2:0]));
+    end
+  endfunction
+
+  // Saturation to the feature range, for the bright fraction and the flux
+  // changes. The log2 flux itself always fits.
+  function [FEAT_W-1:0] saturate;
+    input [LA_W-1:0] x;
+    begin
+      if (x[LA_W-1] && !(&x[LA_W-2:FEAT_W-1])) begin
+        saturate = FEAT_MIN;
+      end else if (!x[LA_W-1] && (|x[LA_W-2:FEAT_W-1])) begin
+        saturate = FEAT_MAX;
+      end else begin
+        saturate = x[FEAT_W-1:0];
+      end
     end
   endfunction
 
@@ -196,7 +228,8 @@ module hbd_features_flux #(
   wire ls_dfrac = age[T_LADD+LS_DFRAC];
   wire ls_dflux = age[T_LADD+LS_DFLUX];
   wire ls_dmin = age[T_LADD+LS_DMIN];
-  wire ls_rnd_sum = age[T_LADD+LS_RND_FRAC] | age[T_LADD+LS_RND_FLUX] | age[T_LADD+LS_RND_MIN];
+  wire ls_rnd_frac = age[T_LADD+LS_RND_FRAC];
+  wire ls_rnd_dlog = age[T_LADD+LS_RND_FLUX] | age[T_LADD+LS_RND_MIN];
 
   wire [LA_W-1:0] la_l = {1'b0, log_a_q};
   wire [LA_W-1:0] lb_l = {1'b0, log_b_q};
@@ -206,29 +239,42 @@ module hbd_features_flux #(
   wire [LA_W-1:0] prev_peak_l = {{(LA_W - PIXEL_W) {1'b0}}, prev_peak};
   wire [LA_W-1:0] log_sum;
 
-  wire [LA_W-1:0] log_add_a = ({LA_W{ls_dpeak}} & peak_l) | ({LA_W{ls_rnd_a}} & rnd_floor(
-      la_l
-  )) | ({LA_W{ls_rnd_b}} & rnd_floor(
-      lb_l
-  )) | ({LA_W{ls_dfrac}} & lb_l) | ({LA_W{ls_dflux | ls_dmin}} & la_l) |
-      ({LA_W{ls_rnd_sum}} & rnd_floor(
-      log_sum
-  ));
+  // The mean over the tile is log2 N - 2t, and the integer 2t is taken off
+  // in the rounding step, where it leaves the dropped bits alone.
+  wire [AREA_W-1:0] area_neg = ~{1'b0, tok_tlog2, 1'b0} + {{(AREA_W - 1) {1'b0}}, 1'b1};
+  wire [LA_W-1:0] area_l = {
+    {(LA_W - AREA_W - FRAC_LOG) {area_neg[AREA_W-1]}}, area_neg, {FRAC_LOG{1'b0}}
+  };
+
+  wire [LA_W-1:0] floor_a = rnd_floor_log(la_l);
+  wire [LA_W-1:0] floor_b = rnd_floor_log(lb_l);
+  wire [LA_W-1:0] floor_frac = rnd_floor_log(log_sum);
+  wire [LA_W-1:0] floor_dlog = rnd_floor_dlog(log_sum);
+  wire up_a = rnd_up_log(la_l);
+  wire up_b = rnd_up_log(lb_l);
+  wire up_frac = rnd_up_log(log_sum);
+  wire up_dlog = rnd_up_dlog(log_sum);
+
+  wire [LA_W-1:0] log_add_a = ({LA_W{ls_dpeak}} & peak_l)
+                            | ({LA_W{ls_rnd_a}} & floor_a)
+                            | ({LA_W{ls_rnd_b}} & floor_b)
+                            | ({LA_W{ls_dfrac}} & lb_l)
+                            | ({LA_W{ls_dflux | ls_dmin}} & la_l)
+                            | ({LA_W{ls_rnd_frac}} & floor_frac)
+                            | ({LA_W{ls_rnd_dlog}} & floor_dlog);
 
   wire [LA_W-1:0] log_add_b = ({LA_W{ls_dpeak}} & ~prev_peak_l)
+                            | ({LA_W{ls_rnd_a | ls_rnd_b}} & area_l)
                             | ({LA_W{ls_dfrac}} & ~la_l)
                             | ({LA_W{ls_dflux}} & ~lprev_l)
                             | ({LA_W{ls_dmin}} & ~lmin_l);
 
-  wire log_add_cin = ls_dpeak | ls_dfrac | ls_dflux | ls_dmin | (ls_rnd_a & rnd_up(
-      la_l
-  )) | (ls_rnd_b & rnd_up(
-      lb_l
-  )) | (ls_rnd_sum & rnd_up(
-      log_sum
-  ));
+  wire log_add_cin = ls_dpeak | ls_dfrac | ls_dflux | ls_dmin
+                   | (ls_rnd_a & up_a) | (ls_rnd_b & up_b)
+                   | (ls_rnd_frac & up_frac) | (ls_rnd_dlog & up_dlog);
 
-  wire log_add_valid = ls_dpeak | ls_rnd_a | ls_rnd_b | ls_dfrac | ls_dflux | ls_dmin | ls_rnd_sum;
+  wire log_add_valid = ls_dpeak | ls_rnd_a | ls_rnd_b | ls_dfrac | ls_dflux | ls_dmin
+                     | ls_rnd_frac | ls_rnd_dlog;
 
   hbd_features_adder #(
       .W  (LA_W),
@@ -243,12 +289,7 @@ module hbd_features_flux #(
   );
 
   // EARLY FEATURE REGISTERS
-  // Log features and differences stay within +-36 in units of one, so the
-  // low FEAT_W bits of the sum are the feature and no clamp is needed.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [LA_W-1:0] log_sum_all = log_sum;  // bits above FEAT_W are sign copies
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [FEAT_W-1:0] log_feat = log_sum_all[FEAT_W-1:0];
+  wire [FEAT_W-1:0] log_feat = saturate(log_sum);
 
   wire [DIV_SH_W-1:0] sh_area = SH_AREA - {{(DIV_SH_W - TLOG2_W - 1) {1'b0}}, tok_tlog2, 1'b0};
   wire [FEAT_W-1:0] area_b = {{(FEAT_W - CNT_W) {1'b0}}, tok_nbright} << sh_area;

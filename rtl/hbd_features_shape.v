@@ -41,8 +41,10 @@ module hbd_features_shape #(
   localparam integer N2_W = 2 * M00_W;  // N * N, N * Np
   localparam integer DIV_OPS = 16;
   localparam integer T_DIVOUT = T_DIV + DIV_LAT;
-  localparam [FEAT_W-1:0] FEAT_HALF = 1 << (FRAC_POS - 1);
-  localparam [DIV_SH_W-1:0] SH_ELONG = FRAC_POS[DIV_SH_W-1:0];
+  localparam [FEAT_W-1:0] FEAT_HALF = 1 << (FRAC_CENT - 1);
+  localparam [DIV_SH_W-1:0] SH_CENT = FRAC_CENT[DIV_SH_W-1:0];
+  localparam [DIV_SH_W-1:0] SH_MOM2 = FRAC_MOM2[DIV_SH_W-1:0];
+  localparam [DIV_SH_W-1:0] SH_ELONG = FRAC_UNIT[DIV_SH_W-1:0];
 
   // MULTIPLIER STEPS (offset T_MUL + step, mul0 and mul1)
   localparam integer MS_MU20A = 0;  // NA M20A, M10A M10A
@@ -355,8 +357,8 @@ module hbd_features_shape #(
     end
   end
 
-  wire [DIV_SH_W-1:0] sh_pos = SH_ELONG - {{(DIV_SH_W - TLOG2_W) {1'b0}}, div_tlog2_q};
-  wire [DIV_SH_W-1:0] sh_var = SH_ELONG - {{(DIV_SH_W - TLOG2_W - 1) {1'b0}}, div_tlog2_q, 1'b0};
+  wire [DIV_SH_W-1:0] sh_pos = SH_CENT - {{(DIV_SH_W - TLOG2_W) {1'b0}}, div_tlog2_q};
+  wire [DIV_SH_W-1:0] sh_var = SH_MOM2 - {{(DIV_SH_W - TLOG2_W - 1) {1'b0}}, div_tlog2_q, 1'b0};
 
   // DIVIDER OPERANDS
   wire [ DIV_OPS-1:0] dv;

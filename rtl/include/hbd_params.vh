@@ -52,7 +52,7 @@ localparam integer DIV_DEN_W  = MU_W + 1;                // unsigned divisor
 localparam integer DIV_SH_W   = 5;                       // numerator scale 0..22
 localparam integer LOG_IN_W   = M00_W;
 localparam integer LOG_INT_W  = 6;
-localparam integer LOG_FRAC_W = 30;                      // unrounded log2 fraction
+localparam integer LOG_FRAC_W = 34;                      // unrounded log2 fraction
 localparam integer LOG_W      = LOG_INT_W + LOG_FRAC_W;
 
 // FEATURES
@@ -60,8 +60,11 @@ localparam integer FEATURES   = 32;
 localparam integer FEAT_W     = 24;
 localparam integer FVEC_W     = FEATURES * FEAT_W;       // 768
 localparam integer FEAT_IDX_W = 5;
-localparam integer FRAC_POS   = 22;                      // positions, shapes, areas
-localparam integer FRAC_LOG   = 17;                      // log2 features
+localparam integer FRAC_CENT  = 23;                      // centroids, offsets, shifts
+localparam integer FRAC_MOM2  = 25;                      // variances, covariance
+localparam integer FRAC_UNIT  = 22;                      // elongation, areas
+localparam integer FRAC_LOG   = 18;                      // log2 flux, bright fraction
+localparam integer FRAC_DLOG  = 20;                      // log2 flux changes
 
 // Feature slots
 localparam integer F_LOGFLUX_A  = 0;

@@ -1,4 +1,5 @@
 #include <math.h>
+#include <quadmath.h>
 #include <stdint.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -31,6 +32,7 @@ enum {
   K_EXTREME,   /* uniform pixels over the whole range */
   K_CORNER,    /* one full-scale pixel at the far corner */
   K_SCALED,    /* flat tile of a given level, for directed history */
+  K_FAINT_B,   /* full-scale tile whose bright set is replaced by one pixel of 1 */
   KINDS
 };
 
@@ -65,6 +67,7 @@ static long kind_count[KINDS];
 static long no_hist_tiles, hist_tiles, full_hist_tiles;
 static long flag_count[FEATURES];
 static double max_div_err;
+static long sat_low[FEATURES], sat_high[FEATURES];
 
 /* splitmix64 */
 static uint64_t rnd64(void) {
@@ -99,6 +102,158 @@ void feat_frame(int tlog2, int flagged) {
   frame_tlog2 = tlog2;
   frame_flagged = flagged;
   memset(pending_valid, 0, sizeof(pending_valid));
+}
+
+/* REFERENCE FEATURES
+   Written from the Features section of the specification: every value is
+   formed exactly in 128-bit integers or binary128 and rounded once. */
+enum {
+  S_LOGFLUX = 0, S_CX, S_CY, S_VARX, S_VARY, S_COV, S_ELONG,
+  S_BRIGHT = 7,
+  S_AREA_B = 14, S_AREA_SAT, S_PEAK, S_FRAC_B, S_DLOGFLUX, S_DLOGMIN, S_DPEAK,
+  S_DCX, S_DCY, S_OFFX_B, S_OFFY_B
+};
+
+#define FEAT_MIN (-(1 << 23))
+#define FEAT_MAX ((1 << 23) - 1)
+#define F_CENT 23
+#define F_MOM2 25
+#define F_UNIT 22
+#define F_LOG 18
+#define F_DLOG 20
+
+static int32_t clamp24(hbd_s128 x) { return x < FEAT_MIN ? FEAT_MIN : x > FEAT_MAX ? FEAT_MAX : (int32_t)x; }
+
+/* RNE(num * 2^shift / den) with den > 0 */
+static int32_t ref_div(hbd_s128 num, hbd_u128 den, int shift, double *dbl) {
+  int neg = num < 0;
+  hbd_u128 mag = (hbd_u128)(neg ? -num : num) << shift;
+  hbd_u128 q = mag / den;
+  hbd_u128 r = mag % den;
+
+  if (2 * r > den || (2 * r == den && (q & 1u))) q++;
+  *dbl = (double)((__float128)mag / (__float128)den) * (neg ? -1.0 : 1.0);
+  return clamp24(neg ? -(hbd_s128)q : (hbd_s128)q);
+}
+
+/* log2 of a positive integer below 2^64 */
+static __float128 ref_log2(hbd_u128 n) { return log2q((__float128)(uint64_t)n); }
+
+/* A log2 value or difference is an integer or irrational, so binary128
+   decides its rounding. */
+static int32_t ref_log(__float128 v, int frac, double *dbl) {
+  __float128 s = ldexpq(v, frac);
+  __float128 r = rintq(s);
+
+  *dbl = (double)s;
+  if (r < (__float128)FEAT_MIN) return FEAT_MIN;
+  if (r > (__float128)FEAT_MAX) return FEAT_MAX;
+  return (int32_t)r;
+}
+
+static void ref_default(int32_t *feat, double *dbl, uint32_t *flags, int slot, int32_t value) {
+  feat[slot] = value;
+  dbl[slot] = value;
+  *flags |= 1u << slot;
+}
+
+static void ref_set(const hbd_ref_set_t *s, int tlog2, int32_t *feat, double *dbl, uint32_t *flags,
+                    int base) {
+  hbd_u128 n = s->m00;
+  hbd_s128 mu20, mu02, mu11;
+
+  if (n == 0) {
+    ref_default(feat, dbl, flags, base + S_LOGFLUX, FEAT_MIN);
+    ref_default(feat, dbl, flags, base + S_CX, 1 << (F_CENT - 1));
+    ref_default(feat, dbl, flags, base + S_CY, 1 << (F_CENT - 1));
+    for (int i = S_VARX; i <= S_ELONG; i++) ref_default(feat, dbl, flags, base + i, 0);
+    return;
+  }
+
+  mu20 = (hbd_s128)(n * s->m20) - (hbd_s128)(s->m10 * s->m10);
+  mu02 = (hbd_s128)(n * s->m02) - (hbd_s128)(s->m01 * s->m01);
+  mu11 = (hbd_s128)(n * s->m11) - (hbd_s128)(s->m10 * s->m01);
+
+  feat[base + S_LOGFLUX] = ref_log(ref_log2(n) - 2 * tlog2, F_LOG, &dbl[base + S_LOGFLUX]);
+  feat[base + S_CX] = ref_div((hbd_s128)s->m10, n, F_CENT - tlog2, &dbl[base + S_CX]);
+  feat[base + S_CY] = ref_div((hbd_s128)s->m01, n, F_CENT - tlog2, &dbl[base + S_CY]);
+  feat[base + S_VARX] = ref_div(mu20, n * n, F_MOM2 - 2 * tlog2, &dbl[base + S_VARX]);
+  feat[base + S_VARY] = ref_div(mu02, n * n, F_MOM2 - 2 * tlog2, &dbl[base + S_VARY]);
+  feat[base + S_COV] = ref_div(mu11, n * n, F_MOM2 - 2 * tlog2, &dbl[base + S_COV]);
+  if (mu20 + mu02 == 0)
+    ref_default(feat, dbl, flags, base + S_ELONG, 0);
+  else
+    feat[base + S_ELONG] = ref_div(mu20 - mu02, (hbd_u128)(mu20 + mu02), F_UNIT, &dbl[base + S_ELONG]);
+}
+
+static void ref_features(const hbd_ref_moments_t *m, const hbd_ref_hist_t *h, int tlog2,
+                         int32_t *feat, uint32_t *flags, double *dbl) {
+  hbd_u128 na = m->all.m00;
+  hbd_u128 nb = m->bright.m00;
+  int count = h ? h->count : 0;
+  const hbd_ref_hist_entry_t *prev = count ? &h->e[0] : NULL;
+  int prev_ok = prev && !prev->empty;
+  uint64_t min = 0;
+
+  memset(feat, 0, FEATURES * sizeof(*feat));
+  memset(dbl, 0, FEATURES * sizeof(*dbl));
+  *flags = 0;
+
+  ref_set(&m->all, tlog2, feat, dbl, flags, 0);
+  ref_set(&m->bright, tlog2, feat, dbl, flags, S_BRIGHT);
+
+  feat[S_AREA_B] = (int32_t)((hbd_s128)m->nbright << (F_UNIT - 2 * tlog2));
+  feat[S_AREA_SAT] = (int32_t)((hbd_s128)m->nsat << (F_UNIT - 2 * tlog2));
+  feat[S_PEAK] = (int32_t)m->peak;
+  dbl[S_AREA_B] = feat[S_AREA_B];
+  dbl[S_AREA_SAT] = feat[S_AREA_SAT];
+  dbl[S_PEAK] = feat[S_PEAK];
+
+  if (nb == 0)
+    ref_default(feat, dbl, flags, S_FRAC_B, FEAT_MIN);
+  else
+    feat[S_FRAC_B] = ref_log(ref_log2(nb) - ref_log2(na), F_LOG, &dbl[S_FRAC_B]);
+
+  if (na == 0 || !prev_ok)
+    ref_default(feat, dbl, flags, S_DLOGFLUX, 0);
+  else
+    feat[S_DLOGFLUX] = ref_log(ref_log2(na) - ref_log2(prev->m00), F_DLOG, &dbl[S_DLOGFLUX]);
+
+  for (int i = 0; i < count; i++) {
+    if (!h->e[i].empty && (min == 0 || h->e[i].m00 < min)) min = h->e[i].m00;
+  }
+  if (na == 0 || min == 0)
+    ref_default(feat, dbl, flags, S_DLOGMIN, 0);
+  else
+    feat[S_DLOGMIN] = ref_log(ref_log2(na) - ref_log2(min), F_DLOG, &dbl[S_DLOGMIN]);
+
+  if (!prev) {
+    ref_default(feat, dbl, flags, S_DPEAK, 0);
+  } else {
+    feat[S_DPEAK] = (int32_t)m->peak - (int32_t)prev->peak;
+    dbl[S_DPEAK] = feat[S_DPEAK];
+  }
+
+  if (na == 0 || !prev_ok) {
+    ref_default(feat, dbl, flags, S_DCX, 0);
+    ref_default(feat, dbl, flags, S_DCY, 0);
+  } else {
+    hbd_u128 np = prev->m00;
+    hbd_s128 nx = (hbd_s128)(m->all.m10 * np) - (hbd_s128)((hbd_u128)prev->m10 * na);
+    hbd_s128 ny = (hbd_s128)(m->all.m01 * np) - (hbd_s128)((hbd_u128)prev->m01 * na);
+    feat[S_DCX] = ref_div(nx, na * np, F_CENT - tlog2, &dbl[S_DCX]);
+    feat[S_DCY] = ref_div(ny, na * np, F_CENT - tlog2, &dbl[S_DCY]);
+  }
+
+  if (nb == 0) {
+    ref_default(feat, dbl, flags, S_OFFX_B, 0);
+    ref_default(feat, dbl, flags, S_OFFY_B, 0);
+  } else {
+    hbd_s128 nx = (hbd_s128)(m->bright.m10 * na) - (hbd_s128)(m->all.m10 * nb);
+    hbd_s128 ny = (hbd_s128)(m->bright.m01 * na) - (hbd_s128)(m->all.m01 * nb);
+    feat[S_OFFX_B] = ref_div(nx, na * nb, F_CENT - tlog2, &dbl[S_OFFX_B]);
+    feat[S_OFFY_B] = ref_div(ny, na * nb, F_CENT - tlog2, &dbl[S_OFFY_B]);
+  }
 }
 
 /* PIXEL TILES */
@@ -150,6 +305,10 @@ static void gen_tile(int kind, int level, uint16_t *ped, uint16_t *sat, uint16_t
       *ped = (uint16_t)rnd_below(4);
       for (size_t i = 0; i < n; i++) pix[i] = (uint16_t)rnd64();
       break;
+    case K_FAINT_B:
+      *ped = 0;
+      for (size_t i = 0; i < n; i++) pix[i] = (uint16_t)full;
+      break;
     case K_SCALED:
       *ped = 0;
       *thr = (uint16_t)full;
@@ -199,6 +358,19 @@ void feat_tile(int tile, int kind, int level) {
   hbd_ref_tile_moments(pix, (size_t)1 << frame_tlog2, frame_tlog2, pixel_w, ped, sat, thr, &last_m);
   kind_count[kind]++;
 
+  /* No pixel tile gives these moments, because a bright pixel is never
+     fainter than the others. They drive FRAC_B below -32 in large tiles,
+     where it saturates. */
+  if (kind == K_FAINT_B) {
+    uint32_t u = rnd_below(1u << frame_tlog2), v = rnd_below(1u << frame_tlog2);
+    last_m.bright.m00 = 1;
+    last_m.bright.m10 = u;
+    last_m.bright.m01 = v;
+    last_m.bright.m20 = (hbd_u128)u * u;
+    last_m.bright.m11 = (hbd_u128)u * v;
+    last_m.bright.m02 = (hbd_u128)v * v;
+  }
+
   if (q_count == QUEUE_MAX) {
     printf("failure: expected-tile queue overflow\n");
     checks_failed++;
@@ -208,8 +380,7 @@ void feat_tile(int tile, int kind, int level) {
   q_count++;
   e->tile = tile;
   e->m = last_m;
-  hbd_ref_features(&last_m, frame_flagged ? NULL : &hist[tile], frame_tlog2, e->feat, &e->flags,
-                   e->dbl);
+  ref_features(&last_m, frame_flagged ? NULL : &hist[tile], frame_tlog2, e->feat, &e->flags, e->dbl);
 
   if (frame_flagged || hist[tile].count == 0) {
     no_hist_tiles++;
@@ -300,6 +471,8 @@ int feat_check(int tile, const svBitVecVal *data) {
   for (int s = 0; s < FEATURES; s++) {
     int flagged = (e->flags >> s) & 1u;
     if ((got_flags >> s) & 1u) flag_count[s]++;
+    if (!flagged && e->feat[s] == FEAT_MIN) sat_low[s]++;
+    if (!flagged && e->feat[s] == FEAT_MAX) sat_high[s]++;
     if (is_log_slot(s) && !flagged) {
       int32_t d = got[s] - e->feat[s];
       log_features++;
@@ -330,6 +503,15 @@ int feat_check(int tile, const svBitVecVal *data) {
 }
 
 int feat_pending(void) { return q_count; }
+
+static int ilog2(int x) {
+  int n = 0;
+  while (x > 1) {
+    x >>= 1;
+    n++;
+  }
+  return n;
+}
 
 void tb_fail(const char *what) {
   checks_failed++;
@@ -362,6 +544,17 @@ void tb_finish(int latency, int checker_failures, int checker_reported) {
   if (log_features == 0 || share < 99.9) {
     checks_failed++;
     printf("failure: fewer than 99.9 %% of log2 features are exact\n");
+  } else {
+    checks_passed++;
+  }
+  /* the stated clamps must have been reached */
+  printf("saturated: FRAC_B %ld low, DLOGFLUX %ld low %ld high, DLOGMIN %ld low %ld high\n",
+         sat_low[S_FRAC_B], sat_low[S_DLOGFLUX], sat_high[S_DLOGFLUX], sat_low[S_DLOGMIN],
+         sat_high[S_DLOGMIN]);
+  if (!sat_low[S_DLOGFLUX] || !sat_high[S_DLOGFLUX] || !sat_low[S_DLOGMIN] || !sat_high[S_DLOGMIN] ||
+      (2 * ilog2(tile_max) + pixel_w > 32 && !sat_low[S_FRAC_B])) {
+    checks_failed++;
+    printf("failure: a feature clamp was never reached\n");
   } else {
     checks_passed++;
   }

@@ -1,4 +1,4 @@
-// Unit testbench of hbd_features against the C reference model.
+// Unit testbench of hbd_features against its own C reference.
 module tb_features #(
     parameter PIXEL_W  = 16,
     parameter TILE_MAX = 512,
@@ -24,7 +24,8 @@ module tb_features #(
   localparam int K_EXTREME = 7;
   localparam int K_CORNER = 8;
   localparam int K_SCALED = 9;
-  localparam int KINDS = 10;
+  localparam int K_FAINT_B = 10;
+  localparam int KINDS = 11;
 
   import "DPI-C" function void feat_init(
     input int pw,
@@ -229,7 +230,8 @@ module tb_features #(
     if (r < 80) return K_SINGLE_BG;
     if (r < 84) return K_SATURATED;
     if (r < 89) return K_LINE;
-    if (r < 95) return K_EXTREME;
+    if (r < 93) return K_EXTREME;
+    if (r < 95) return K_FAINT_B;
     return K_CORNER;
   endfunction
 
@@ -261,10 +263,11 @@ module tb_features #(
   // DIRECTED HISTORY
   // Tile 0 runs flat levels so the previous entry and the 8-frame minimum
   // move in a known way, including an empty entry, a discarded frame, a
-  // minimum that ages out and a reset in the middle. Tiles 1 to 3 carry the
-  // corner cases.
+  // minimum that ages out and a reset in the middle, and ends with flux
+  // changes beyond a factor 256 either way, which saturate DLOGFLUX and
+  // DLOGMIN. Tiles 1 to 3 carry the corner cases.
   task automatic directed_history();
-    int levels[20] = '{
+    int levels[24] = '{
         900,
         500,
         0,
@@ -284,10 +287,14 @@ module tb_features #(
         200,
         200,
         1000,
-        50
+        50,
+        4000,
+        3,
+        3000,
+        1
     };
     int corner_kinds[3] = '{K_ZERO, K_SINGLE, K_SATURATED};
-    for (int f = 0; f < 20; f++) begin
+    for (int f = 0; f < 24; f++) begin
       automatic bit flagged = (f == 0) || (f == 15);
       automatic bit accepted = (f != 6) && (f != 16);
       send_sof(6, flagged);
@@ -351,6 +358,11 @@ module tb_features #(
       random_epoch(t, (t <= 7) ? 48 : (t == 8) ? 16 : 6, (t <= 8) ? 12 : 10);
     end
     random_epoch(6, 5, 40);
+
+    // a frame of the largest tiles with a one-pixel bright set of 1
+    send_sof(TILE_LOG2_MAX, 1'b1);
+    for (int tile = 0; tile < 3; tile++) send_tile(tile, K_FAINT_B, 0, II);
+    send_eof(1'b1);
 
     wait_until(last_tile_cycle + longint'(LAT_FEAT));
     repeat (LAT_FEAT) @(negedge clk);
