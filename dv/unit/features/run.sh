@@ -13,7 +13,7 @@ esac
 build="$root/build/features/$build_name"
 mkdir -p "$build"
 cd "$root"
-verilator --binary --timing --assert -j 0 \
+verilator --binary --timing --assert -j "${TB_JOBS:-0}" \
   --x-initial unique --x-assign unique \
   -Irtl/include -Idv/model --top-module tb_features $params \
   --Mdir "$build/obj" -o tb_features \

@@ -4,7 +4,7 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 build="$root/build/arith/log2"
 mkdir -p "$build"
 cd "$root"
-verilator --binary --timing --assert -j 0 \
+verilator --binary --timing --assert -j "${TB_JOBS:-0}" \
   --x-initial unique --x-assign unique \
   -Irtl/include --top-module tb_log2 \
   --Mdir "$build/obj" -o tb_log2 \
