@@ -2,7 +2,7 @@
 module hbd_log2 #(
     parameter IN_W   = 36,  // up to LOG2_MANT_F + 1
     parameter INT_W  = 6,
-    parameter FRAC_W = 30   // below LOG2_SUM_F
+    parameter FRAC_W = 34   // below LOG2_SUM_F
 ) (
     input                     clk,
     input                     rst_n,

@@ -1,7 +1,7 @@
 module hbd_log2_checker #(
     parameter IN_W   = 36,
     parameter INT_W  = 6,
-    parameter FRAC_W = 30
+    parameter FRAC_W = 34
 ) (
     input                    clk,
     input                    rst_n,

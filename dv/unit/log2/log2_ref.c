@@ -3,6 +3,7 @@
 #include <stdio.h>
 #include <stdlib.h>
 
+#include "log2_model.h"
 #include "svdpi.h"
 
 // Verilator compiles this file as C++.
@@ -28,6 +29,10 @@ static long undecided;
 static double worst_error;  // in units of 2^-BOUND_LOG2
 static uint64_t worst_x;
 static int worst_inst;
+static long model_mismatches;
+static long ties[ROUNDINGS];
+static long table_words;
+static log2_model_t model;
 static long segment_hits[MAX_INST][SEGMENTS];
 static int segment_ends[MAX_INST][SEGMENTS];  // bit 0: first word, bit 1: last word
 
@@ -46,6 +51,17 @@ static int msb_index(uint64_t x) {
     x >>= 1;
   }
   return n;
+}
+
+void log2_format(int mant_f, int seg_w, int sq_w, int sum_f, int c1_f, int c2_f, int frac_w) {
+  log2_model_format(&model, mant_f, seg_w, sq_w, sum_f, c1_f, c2_f, frac_w);
+}
+
+void log2_table(int index, uint64_t c0, uint64_t c1, uint64_t c2) {
+  model.c0[index] = c0;
+  model.c1[index] = c1;
+  model.c2[index] = c2;
+  table_words++;
 }
 
 void tb_pass(void) { checks_passed++; }
@@ -87,7 +103,17 @@ void log2_check(int inst, uint64_t x, uint64_t y, int frac_w) {
     __float128 correct = floorq(scaled + 0.5Q);
     if (rest > (1ull << (drop - 1)) || (rest == (1ull << (drop - 1)) && (rounded & 1))) rounded++;
     if (fabsq(scaled - floorq(scaled) - 0.5Q) < 1e-20Q) undecided++;
+    if (rest == (1ull << (drop - 1))) ties[k]++;
     if ((__float128)rounded != correct) misrounded[k]++;
+  }
+
+  // the table-format model must give the same bits
+  if (y != log2_model(&model, x)) {
+    model_mismatches++;
+    if (model_mismatches <= 10) {
+      printf("model differs: inst %d x=%llu y=%010llx model=%010llx\n", inst, (unsigned long long)x,
+             (unsigned long long)y, (unsigned long long)log2_model(&model, x));
+    }
   }
 
   if (error > worst_error) {
@@ -137,13 +163,20 @@ void tb_finish(void) {
   } else {
     checks_passed++;
   }
+  if (model_mismatches || table_words != SEGMENTS) {
+    checks_failed++;
+  } else {
+    checks_passed++;
+  }
 
   printf("largest error %.4f x 2^-%d (instance %d, x=%llu), %ld undecided\n", worst_error, BOUND_LOG2,
          worst_inst, (unsigned long long)worst_x, undecided);
   for (int k = 0; k < ROUNDINGS; k++) {
-    printf("F = %d: %ld of %ld outputs round differently from log2 x\n", round_frac[k], misrounded[k],
-           outputs);
+    printf("F = %d: %ld of %ld outputs round differently from log2 x, %ld exact ties\n", round_frac[k],
+           misrounded[k], outputs, ties[k]);
   }
+  printf("%ld outputs differ from the table-format model, %ld table words loaded\n", model_mismatches,
+         table_words);
   printf("%ld passed, %ld failed\n", checks_passed, checks_failed);
   fflush(stdout);
   exit(checks_failed ? 1 : 0);

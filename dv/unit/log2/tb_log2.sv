@@ -18,6 +18,21 @@ module tb_log2;
     input longint unsigned y,
     input int frac_w
   );
+  import "DPI-C" function void log2_format(
+    input int mant_f,
+    input int seg_w,
+    input int sq_w,
+    input int sum_f,
+    input int c1_f,
+    input int c2_f,
+    input int frac_w
+  );
+  import "DPI-C" function void log2_table(
+    input int index,
+    input longint unsigned c0,
+    input longint unsigned c1,
+    input longint unsigned c2
+  );
   import "DPI-C" function void tb_pass();
   import "DPI-C" function void tb_fail(input string what);
   import "DPI-C" function void tb_add_failures(input int count);
@@ -32,6 +47,28 @@ module tb_log2;
   always #5 clk = ~clk;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // TABLE FOR THE C MODEL
+  logic [LOG2_SEG_W-1:0] table_index;
+  logic [LOG2_ROM_W-1:0] table_word;
+
+  hbd_log2_rom u_table (
+      .in_index(table_index),
+      .out_word(table_word)
+  );
+
+  bit table_done = 1'b0;
+
+  initial begin
+    log2_format(LOG2_MANT_F, LOG2_SEG_W, LOG2_SQ_W, LOG2_SUM_F, LOG2_C1_F, LOG2_C2_F, FRAC_W);
+    for (int i = 0; i < SEGMENTS; i++) begin
+      table_index = LOG2_SEG_W'(i);
+      #1;
+      log2_table(i, 64'(table_word[LOG2_C0_LSB+:LOG2_C0_W]), 64'(table_word[LOG2_C1_LSB+:LOG2_C1_W]),
+                 64'(table_word[LOG2_C2_LSB+:LOG2_C2_W]));
+    end
+    table_done = 1'b1;
+  end
 
   // RESET
   // A second reset pulse lands in the middle of the random traffic, so the
@@ -92,7 +129,7 @@ module tb_log2;
       initial begin
         longint unsigned x;
         longint unsigned width;
-        wait (rst_n === 1'b1);
+        wait (rst_n === 1'b1 && table_done);
 
         // every input up to the first exponent with two words a segment
         for (int k = 1; k < 2 * SEGMENTS; k++) issue(64'(k));
