@@ -21,6 +21,7 @@ module hbd_features_checker #(
     input div_in_valid,
     input [DIV_DEN_W-1:0] div_den,
     input div_out_valid,
+    input div_out_sat,
     input log_in_valid,
     input [LOG_IN_W-1:0] log_in_x,
     input log_out_valid,
@@ -140,6 +141,15 @@ module hbd_features_checker #(
     if (failures <= REPORTED) $error("hbd_features: quotient outside a result window");
   end
 
+  // Every division feature's range fits its format, so the divider never
+  // saturates. A saturated quotient means a range proof or a scale is wrong.
+  a_div_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) div_out_valid |-> !div_out_sat)
+  else begin
+    failures++;
+    if (failures <= REPORTED) $error("hbd_features: a division feature saturated");
+  end
+
   a_log_result_window :
   assert property (@(posedge clk) disable iff (!rst_n)
     log_out_valid |-> age[T_LOG+LOG2_LAT] || age[T_LOG+1+LOG2_LAT])
@@ -189,6 +199,7 @@ bind hbd_features hbd_features_checker #(
     .div_in_valid       (u_shape.div_in_valid),
     .div_den            (u_shape.div_den),
     .div_out_valid      (u_shape.div_out_valid),
+    .div_out_sat        (u_shape.div_out_sat),
     .log_in_valid       (u_flux.log_in_valid),
     .log_in_x           (u_flux.log_in_x),
     .log_out_valid      (u_flux.log_out_valid),

@@ -6,6 +6,7 @@
 #include <string.h>
 
 #include "hbd_ref.h"
+#include "log2_model.h"
 #include "svdpi.h"
 #include "verilated.h"
 
@@ -33,6 +34,8 @@ enum {
   K_CORNER,    /* one full-scale pixel at the far corner */
   K_SCALED,    /* flat tile of a given level, for directed history */
   K_FAINT_B,   /* full-scale tile whose bright set is replaced by one pixel of 1 */
+  K_SUM,       /* pixels summing to the level exactly */
+  K_PAIR,      /* one bright pixel and a dimmer rest, from the FRAC_B tie list */
   KINDS
 };
 
@@ -40,6 +43,7 @@ typedef struct {
   int tile;
   int32_t feat[FEATURES];
   uint32_t flags;
+  uint32_t ties;  /* slots whose unrounded log2 value is an exact tie */
   double dbl[FEATURES];
   hbd_ref_moments_t m;
 } expect_t;
@@ -256,6 +260,135 @@ static void ref_features(const hbd_ref_moments_t *m, const hbd_ref_hist_t *h, in
   }
 }
 
+/* LOG2 TIES
+   The table-format model of hbd_log2 (checked bit for bit in the log2 unit
+   test) finds moments whose unrounded log2 value lies exactly halfway
+   between two feature values. There the feature must round to even. */
+#define TIES 8
+#define TIE_TRIES (1l << 24)
+
+enum { G_LOG, G_FRAC, G_DLOG, GROUPS };
+
+static log2_model_t lmodel;
+static long table_words;
+static uint64_t tie_flux[TIES], tie_pair_v[TIES], tie_pair_s[TIES], tie_prev[TIES], tie_cur[TIES];
+static int tie_found[GROUPS];
+static long tie_checked[GROUPS], tie_up[GROUPS], tie_failed;
+
+void feat_log2_format(int mant_f, int seg_w, int sq_w, int sum_f, int c1_f, int c2_f, int frac_w) {
+  log2_model_format(&lmodel, mant_f, seg_w, sq_w, sum_f, c1_f, c2_f, frac_w);
+}
+
+void feat_log2_table(int index, uint64_t c0, uint64_t c1, uint64_t c2) {
+  lmodel.c0[index] = c0;
+  lmodel.c1[index] = c1;
+  lmodel.c2[index] = c2;
+  table_words++;
+}
+
+static int64_t model_log(uint64_t n) { return (int64_t)log2_model(&lmodel, n); }
+
+/* 1 when v, with lmodel.frac_w fraction bits, is a tie at frac; *up tells
+   whether round to even goes up */
+static int is_tie(int64_t v, int frac, int *up) {
+  int drop = lmodel.frac_w - frac;
+  int64_t rest = v & ((INT64_C(1) << drop) - 1);
+  *up = (int)((v >> drop) & 1);
+  return rest == (INT64_C(1) << (drop - 1));
+}
+
+/* Ties at T = 64, half rounding up and half down. */
+void feat_tie_search(void) {
+  uint64_t full = (1u << pixel_w) - 1u;
+  uint64_t n_max = 4096 * full;
+  int64_t area = (int64_t)12 << lmodel.frac_w;
+  int up;
+
+  for (long k = 0; k < TIE_TRIES && tie_found[G_LOG] < TIES; k++) {
+    uint64_t n = 1 + rnd64() % n_max;
+    if (is_tie(model_log(n) - area, 18, &up) && up == (tie_found[G_LOG] & 1)) tie_flux[tie_found[G_LOG]++] = n;
+  }
+  for (long k = 0; k < TIE_TRIES && tie_found[G_FRAC] < TIES; k++) {
+    uint64_t v = 64 + rnd64() % (full - 63);
+    uint64_t rest = 1 + rnd64() % (4095 * (v - 1));
+    if (is_tie(model_log(v) - model_log(v + rest), 18, &up) && up == (tie_found[G_FRAC] & 1)) {
+      tie_pair_v[tie_found[G_FRAC]] = v;
+      tie_pair_s[tie_found[G_FRAC]++] = rest;
+    }
+  }
+  for (long k = 0; k < TIE_TRIES && tie_found[G_DLOG] < TIES; k++) {
+    uint64_t prev = 4096 + rnd64() % (1u << 20);
+    uint64_t cur = prev / 4 + rnd64() % (4 * prev);
+    if (cur == 0 || cur > n_max) continue;
+    if (is_tie(model_log(cur) - model_log(prev), 20, &up) && up == (tie_found[G_DLOG] & 1)) {
+      tie_prev[tie_found[G_DLOG]] = prev;
+      tie_cur[tie_found[G_DLOG]++] = cur;
+    }
+  }
+}
+
+int feat_tie_count(int group) { return tie_found[group]; }
+
+/* Level of a tie tile: the sum for K_SUM tiles, the list index for K_PAIR. */
+long long feat_tie_level(int group, int i, int second) {
+  if (group == G_LOG) return (long long)tie_flux[i];
+  if (group == G_FRAC) return i;
+  return (long long)(second ? tie_cur[i] : tie_prev[i]);
+}
+
+static int32_t tie_round(int64_t v, int frac) {
+  int drop = lmodel.frac_w - frac;
+  int64_t q = v >> drop;
+  if (q & 1) q++;
+  return clamp24(q);
+}
+
+/* Where the unrounded value of a log2 feature is an exact tie, the expected
+   value is its even neighbour instead of the rounding of the exact log2. */
+static void tie_expect(expect_t *e, const hbd_ref_hist_t *h) {
+  uint64_t na = (uint64_t)e->m.all.m00, nb = (uint64_t)e->m.bright.m00, min = 0;
+  int64_t area = (int64_t)(2 * frame_tlog2) << lmodel.frac_w;
+  int64_t value[FEATURES];
+  int frac[FEATURES] = {0}, group[FEATURES] = {0};
+  int up;
+
+  e->ties = 0;
+  if (na) {
+    value[S_LOGFLUX] = model_log(na) - area;
+    frac[S_LOGFLUX] = F_LOG;
+    group[S_LOGFLUX] = G_LOG;
+  }
+  if (nb) {
+    value[S_BRIGHT + S_LOGFLUX] = model_log(nb) - area;
+    frac[S_BRIGHT + S_LOGFLUX] = F_LOG;
+    group[S_BRIGHT + S_LOGFLUX] = G_LOG;
+    value[S_FRAC_B] = model_log(nb) - model_log(na);
+    frac[S_FRAC_B] = F_LOG;
+    group[S_FRAC_B] = G_FRAC;
+  }
+  if (h && h->count && !((e->flags >> S_DLOGFLUX) & 1u)) {
+    value[S_DLOGFLUX] = model_log(na) - model_log(h->e[0].m00);
+    frac[S_DLOGFLUX] = F_DLOG;
+    group[S_DLOGFLUX] = G_DLOG;
+  }
+  for (int i = 0; h && i < h->count; i++) {
+    if (!h->e[i].empty && (min == 0 || h->e[i].m00 < min)) min = h->e[i].m00;
+  }
+  if (min && !((e->flags >> S_DLOGMIN) & 1u)) {
+    value[S_DLOGMIN] = model_log(na) - model_log(min);
+    frac[S_DLOGMIN] = F_DLOG;
+    group[S_DLOGMIN] = G_DLOG;
+  }
+
+  for (int s = 0; s < FEATURES; s++) {
+    if (!frac[s] || ((e->flags >> s) & 1u) || !is_tie(value[s], frac[s], &up)) continue;
+    e->feat[s] = tie_round(value[s], frac[s]);
+    e->ties |= 1u << s;
+    tie_checked[group[s]]++;
+    tie_up[group[s]] += up;
+  }
+}
+
 /* PIXEL TILES */
 static void gen_tile(int kind, int level, uint16_t *ped, uint16_t *sat, uint16_t *thr) {
   int t = 1 << frame_tlog2;
@@ -305,6 +438,31 @@ static void gen_tile(int kind, int level, uint16_t *ped, uint16_t *sat, uint16_t
       *ped = (uint16_t)rnd_below(4);
       for (size_t i = 0; i < n; i++) pix[i] = (uint16_t)rnd64();
       break;
+    case K_SUM:
+    case K_PAIR: {
+      /* K_SUM spreads the level over every pixel, all of them bright when
+         none is zero, so that LOGFLUX_B takes the same tie. K_PAIR puts the
+         pair's bright value on one pixel and spreads the rest, at or below
+         the threshold, over the others. */
+      size_t at = rnd_below((uint32_t)n);
+      size_t spread = (kind == K_SUM) ? n : n - 1;
+      uint64_t sum = (kind == K_SUM) ? (uint64_t)level : tie_pair_s[level];
+      uint64_t base = sum / spread, extra = sum % spread;
+      size_t k = 0;
+      *ped = 0;
+      *sat = (uint16_t)full;
+      if (kind == K_SUM) *thr = base ? 0 : (uint16_t)full;
+      else *thr = (uint16_t)(tie_pair_v[level] - 1);
+      for (size_t i = 0; i < n; i++) {
+        if (kind == K_PAIR && i == at) {
+          pix[i] = (uint16_t)tie_pair_v[level];
+        } else {
+          pix[i] = (uint16_t)(base + (k < extra ? 1 : 0));
+          k++;
+        }
+      }
+      break;
+    }
     case K_FAINT_B:
       *ped = 0;
       for (size_t i = 0; i < n; i++) pix[i] = (uint16_t)full;
@@ -381,6 +539,7 @@ void feat_tile(int tile, int kind, int level) {
   e->tile = tile;
   e->m = last_m;
   ref_features(&last_m, frame_flagged ? NULL : &hist[tile], frame_tlog2, e->feat, &e->flags, e->dbl);
+  tie_expect(e, frame_flagged ? NULL : &hist[tile]);
 
   if (frame_flagged || hist[tile].count == 0) {
     no_hist_tiles++;
@@ -476,9 +635,20 @@ int feat_check(int tile, const svBitVecVal *data) {
     if (is_log_slot(s) && !flagged) {
       int32_t d = got[s] - e->feat[s];
       log_features++;
-      if (d == 0) log_exact++;
-      else if (d == 1 || d == -1) log_off1++;
-      else ok = 0;
+      if ((e->ties >> s) & 1u) {
+        if (d != 0) {
+          ok = 0;
+          tie_failed++;
+        } else {
+          log_exact++;
+        }
+      } else if (d == 0) {
+        log_exact++;
+      } else if (d == 1 || d == -1) {
+        log_off1++;
+      } else {
+        ok = 0;
+      }
     } else {
       if (got[s] != e->feat[s]) ok = 0;
       if (is_div_slot(s) && !flagged) {
@@ -547,6 +717,24 @@ void tb_finish(int latency, int checker_failures, int checker_reported) {
   } else {
     checks_passed++;
   }
+  /* ties of every kind, rounding both ways */
+  printf("log2 ties: F = 18 %ld (%ld up), FRAC_B %ld (%ld up), F = 20 %ld (%ld up), %ld not to even, "
+         "%ld table words\n",
+         tie_checked[G_LOG], tie_up[G_LOG], tie_checked[G_FRAC], tie_up[G_FRAC], tie_checked[G_DLOG],
+         tie_up[G_DLOG], tie_failed, table_words);
+  for (int g = 0; g < GROUPS; g++) {
+    if (tie_checked[g] < TIES || tie_up[g] == 0 || tie_up[g] == tie_checked[g]) {
+      checks_failed++;
+      printf("failure: too few log2 ties of group %d\n", g);
+    } else {
+      checks_passed++;
+    }
+  }
+  if (table_words != lmodel.segments) {
+    checks_failed++;
+    printf("failure: %ld log2 table words loaded\n", table_words);
+  }
+
   /* the stated clamps must have been reached */
   printf("saturated: FRAC_B %ld low, DLOGFLUX %ld low %ld high, DLOGMIN %ld low %ld high\n",
          sat_low[S_FRAC_B], sat_low[S_DLOGFLUX], sat_high[S_DLOGFLUX], sat_low[S_DLOGMIN],

@@ -17,7 +17,7 @@ verilator --binary --timing --assert -j "${TB_JOBS:-0}" \
   --x-initial unique --x-assign unique \
   -Irtl/include -Idv/model --top-module tb_features $params \
   --Mdir "$build/obj" -o tb_features \
-  -CFLAGS "-O2 -I$root/dv/model" -LDFLAGS -lquadmath -LDFLAGS -lm \
+  -CFLAGS "-O2 -I$root/dv/model -I$root/dv/unit/log2" -LDFLAGS -lquadmath -LDFLAGS -lm \
   rtl/hbd_ram_sp.v rtl/hbd_fifo.v rtl/hbd_lzc.v rtl/hbd_norm.v \
   rtl/hbd_mul_wide.v rtl/hbd_div.v rtl/hbd_log2_rom.v rtl/hbd_log2.v \
   rtl/hbd_features_adder.v rtl/hbd_features_shape.v rtl/hbd_features_flux.v \

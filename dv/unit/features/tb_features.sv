@@ -8,6 +8,7 @@ module tb_features #(
 );
 
   `include "hbd_params.vh"
+  `include "hbd_arith.vh"
 
   localparam int II = 16;
   localparam int CTRL_WINDOW = LAT_FEAT;  // at most two control tokens in this many cycles
@@ -25,7 +26,14 @@ module tb_features #(
   localparam int K_CORNER = 8;
   localparam int K_SCALED = 9;
   localparam int K_FAINT_B = 10;
-  localparam int KINDS = 11;
+  localparam int K_SUM = 11;
+  localparam int K_PAIR = 12;
+  localparam int KINDS = 13;
+
+  // Tie groups, as in features_tb.c
+  localparam int G_LOG = 0;
+  localparam int G_FRAC = 1;
+  localparam int G_DLOG = 2;
 
   import "DPI-C" function void feat_init(
     input int pw,
@@ -50,6 +58,28 @@ module tb_features #(
   );
   import "DPI-C" function int feat_pending();
   import "DPI-C" function int feat_rand(input int n);
+  import "DPI-C" function void feat_log2_format(
+    input int mant_f,
+    input int seg_w,
+    input int sq_w,
+    input int sum_f,
+    input int c1_f,
+    input int c2_f,
+    input int frac_w
+  );
+  import "DPI-C" function void feat_log2_table(
+    input int index,
+    input longint unsigned c0,
+    input longint unsigned c1,
+    input longint unsigned c2
+  );
+  import "DPI-C" function void feat_tie_search();
+  import "DPI-C" function int feat_tie_count(input int group);
+  import "DPI-C" function longint feat_tie_level(
+    input int group,
+    input int i,
+    input int second
+  );
   import "DPI-C" function void tb_fail(input string what);
   import "DPI-C" function void tb_pass();
   import "DPI-C" function void tb_finish(
@@ -306,6 +336,52 @@ module tb_features #(
     end
   endtask
 
+  // LOG2 TIES
+  // Tiles at T = 64 whose unrounded log2 values are exact ties: LOGFLUX_A at
+  // F = 18, FRAC_B at F = 18, and DLOGFLUX with DLOGMIN at F = 20, each pair
+  // after a flagged frame so that the previous frame is also the minimum.
+  logic [LOG2_SEG_W-1:0] table_index;
+  logic [LOG2_ROM_W-1:0] table_word;
+
+  hbd_log2_rom u_table (
+      .in_index(table_index),
+      .out_word(table_word)
+  );
+
+  task automatic load_table();
+    feat_log2_format(LOG2_MANT_F, LOG2_SEG_W, LOG2_SQ_W, LOG2_SUM_F, LOG2_C1_F, LOG2_C2_F,
+                     LOG_FRAC_W);
+    for (int i = 0; i < (1 << LOG2_SEG_W); i++) begin
+      table_index = LOG2_SEG_W'(i);
+      #1;
+      feat_log2_table(i, 64'(table_word[LOG2_C0_LSB+:LOG2_C0_W]),
+                      64'(table_word[LOG2_C1_LSB+:LOG2_C1_W]),
+                      64'(table_word[LOG2_C2_LSB+:LOG2_C2_W]));
+    end
+    feat_tie_search();
+  endtask
+
+  task automatic directed_ties();
+    send_sof(6, 1'b1);
+    for (int i = 0; i < feat_tie_count(G_LOG); i++) begin
+      send_tile(i, K_SUM, int'(feat_tie_level(G_LOG, i, 0)), II);
+    end
+    send_eof(1'b1);
+    send_sof(6, 1'b1);
+    for (int i = 0; i < feat_tie_count(G_FRAC); i++) begin
+      send_tile(i, K_PAIR, int'(feat_tie_level(G_FRAC, i, 0)), II);
+    end
+    send_eof(1'b1);
+    for (int i = 0; i < feat_tie_count(G_DLOG); i++) begin
+      send_sof(6, 1'b1);
+      send_tile(0, K_SUM, int'(feat_tie_level(G_DLOG, i, 0)), II);
+      send_eof(1'b1);
+      send_sof(6, 1'b0);
+      send_tile(0, K_SUM, int'(feat_tie_level(G_DLOG, i, 1)), II);
+      send_eof(1'b1);
+    end
+  endtask
+
   // Assertion failures of the bound checkers count as failed checks.
   function automatic int unsigned reported(input int unsigned failures);
     return (failures < 10) ? failures : 10;
@@ -343,11 +419,13 @@ module tb_features #(
   initial begin
     feat_init(PIXEL_W, TILE_MAX, 1);
     #1 rst_n = 1'b0;
+    load_table();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
 
     directed_history();
+    directed_ties();
 
     // full bands of 8 tiles, 16 cycles apart
     for (int f = 0; f < 4; f++) random_frame(6, 64, f == 0, 1'b1, 1'b1);
