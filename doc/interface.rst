@@ -402,11 +402,12 @@ VARX_B = VARY_B = COV_B = 0 exactly and ELONG_B takes its default.
 Feature ranges
 ~~~~~~~~~~~~~~
 
-Each F is the largest for which the feature's range fits 24 bits, for
-6 <= t <= 10 and pixel values below 2^PIXEL_W (PIXEL_W <= 16). DLOGFLUX and
-DLOGMIN are the exception, because their full range is far wider than their
-use, and the clamp saturates them. The ranges follow from the
-weights I being non-negative and the coordinates u and v lying in [0, T - 1]:
+PEAK and DPEAK are integers. Every other F is the largest for which the
+feature's range fits 24 bits, for 6 <= t <= 10 and pixel values below
+2^PIXEL_W (PIXEL_W <= 16). DLOGFLUX and DLOGMIN are the exception, because
+their full range is far wider than their use, and the clamp saturates them.
+The ranges follow from the weights I being non-negative and the coordinates
+u and v lying in [0, T - 1]:
 
 - CX and CY are weighted means of u/T and v/T, so they lie in [0, 1 - 1/T].
   At F = 23 the largest value is 2^23 - 2^(23 - t).
@@ -430,8 +431,8 @@ weights I being non-negative and the coordinates u and v lying in [0, T - 1]:
   outside normal use, so we take F = 20 and let the clamp saturate them to
   [-8, 8 - 2^-20].
 
-The clamp is monotonic, so a saturated value compares with a threshold t as v
-itself does whenever -2^23 <= t * 2^F < 2^23 - 1.
+The clamp is monotonic, so a saturated feature goes the same way as v itself
+at every threshold inside the format's range (see `Model image`_).
 
 History
 -------
