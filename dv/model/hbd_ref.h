@@ -67,7 +67,7 @@ void hbd_ref_features(const hbd_ref_moments_t *m, const hbd_ref_hist_t *h, int t
 /* Push a frame's tile entry into its history (newest first, 8 kept). */
 void hbd_ref_hist_push(hbd_ref_hist_t *h, const hbd_ref_moments_t *m);
 
-/* Feature slot fraction bits (0, 17 or 22). */
+/* Feature slot fraction bits. */
 int hbd_ref_feature_frac(int slot);
 
 /* MODEL IMAGES AND ENSEMBLES */
@@ -76,6 +76,7 @@ typedef struct {
   uint32_t model_id;
   int32_t base[4];
   uint32_t *word;      /* body words in image order: level, node, tree */
+  double *split;       /* real node thresholds in LSB units, same order, or NULL */
 } hbd_ref_ens_t;
 
 size_t hbd_ref_image_bytes(int trees, int depth);
@@ -93,6 +94,11 @@ int hbd_ref_image_causes(const uint8_t *img, size_t len, int trees, int depth);
 int hbd_ref_ens_from_image(hbd_ref_ens_t *e, const uint8_t *img, size_t len, int trees, int depth);
 void hbd_ref_ens_release(hbd_ref_ens_t *e);
 
+/* Attach the real thresholds the image was converted from, one per node
+   word in image order and in LSB units of the node's slot. The double walks
+   then compare against them instead of the image's integers. */
+int hbd_ref_ens_set_splits(hbd_ref_ens_t *e, const double *split, size_t n);
+
 /* Body word index of (level, node, tree). */
 size_t hbd_ref_word_index(int trees, int level, int node, int tree);
 
@@ -100,8 +106,8 @@ size_t hbd_ref_word_index(int trees, int level, int node, int tree);
 void hbd_ref_ens_score(const hbd_ref_ens_t *e, const int32_t feat[32], int64_t score[4]);
 
 /* The same trees evaluated on double features in LSB units (right when
-   dbl > threshold). min_dist gets the smallest |dbl - threshold| over every
-   visited node (may be NULL). */
+   dbl > threshold, the real one when attached). min_dist gets the smallest
+   |dbl - threshold| over every visited node (may be NULL). */
 void hbd_ref_ens_score_dbl(const hbd_ref_ens_t *e, const double feat[32], int64_t score[4],
                            double *min_dist);
 
@@ -131,10 +137,11 @@ int hbd_ref_fe_frame(hbd_ref_fe_t *fe, const uint16_t *pix, int w, int pixel_w, 
                      uint32_t *flags, double *dbl);
 
 /* Exact scores (and, when dbl is not NULL, double scores and divergence
-   distances) of n vectors under one image. Returns the image's load cause. */
+   distances) of n vectors under one image, with its real thresholds when
+   split is not NULL. Returns the image's load cause. */
 int hbd_ref_score_vectors(const uint8_t *img, size_t len, int trees, int depth,
-                          const int32_t *feat, const double *dbl, int n, int64_t *score,
-                          int64_t *score_dbl, double *diverge);
+                          const double *split, const int32_t *feat, const double *dbl, int n,
+                          int64_t *score, int64_t *score_dbl, double *diverge);
 
 /* HANDLE API */
 typedef struct hbd_ref hbd_ref_t;

@@ -87,7 +87,22 @@ int hbd_ref_ens_from_image(hbd_ref_ens_t *e, const uint8_t *img, size_t len, int
 
 void hbd_ref_ens_release(hbd_ref_ens_t *e) {
   free(e->word);
+  free(e->split);
   e->word = NULL;
+  e->split = NULL;
+}
+
+int hbd_ref_ens_set_splits(hbd_ref_ens_t *e, const double *split, size_t n) {
+  if (n != (size_t)e->trees * (((size_t)1 << e->depth) - 1)) return -1;
+  free(e->split);
+  e->split = (double *)malloc(n * sizeof(double));
+  if (!e->split) return -1;
+  memcpy(e->split, split, n * sizeof(double));
+  return 0;
+}
+
+static double node_split(const hbd_ref_ens_t *e, size_t index, int32_t h) {
+  return e->split ? e->split[index] : (double)h;
 }
 
 static int node_feature(uint32_t w) { return (int)(w & 31u); }
@@ -99,14 +114,16 @@ static int walk(const hbd_ref_ens_t *e, int tree, const int32_t *fint, const dou
   int n = 0;
 
   for (int d = 0; d < e->depth; d++) {
-    uint32_t w = e->word[hbd_ref_word_index(e->trees, d, n, tree)];
+    size_t index = hbd_ref_word_index(e->trees, d, n, tree);
+    uint32_t w = e->word[index];
     int f = node_feature(w);
     int32_t h = node_threshold(w);
     int right;
 
     if (fdbl) {
-      double dist = fabs(fdbl[f] - (double)h);
-      right = fdbl[f] > (double)h;
+      double t = node_split(e, index, h);
+      double dist = fabs(fdbl[f] - t);
+      right = fdbl[f] > t;
       if (min_dist && dist < *min_dist) *min_dist = dist;
     } else {
       right = fint[f] > h;
@@ -163,13 +180,15 @@ double hbd_ref_ens_diverge(const hbd_ref_ens_t *e, const int32_t fint[32], const
   for (int i = 0; i < e->trees; i++) {
     int n = 0;
     for (int d = 0; d < e->depth; d++) {
-      uint32_t w = e->word[hbd_ref_word_index(e->trees, d, n, i)];
+      size_t index = hbd_ref_word_index(e->trees, d, n, i);
+      uint32_t w = e->word[index];
       int f = node_feature(w);
       int32_t h = node_threshold(w);
+      double t = node_split(e, index, h);
       int right = fint[f] > h;
 
-      if (right != (fdbl[f] > (double)h)) {
-        double dist = fabs(fdbl[f] - (double)h);
+      if (right != (fdbl[f] > t)) {
+        double dist = fabs(fdbl[f] - t);
         if (dist < best) best = dist;
         break;
       }

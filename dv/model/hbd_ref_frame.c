@@ -35,13 +35,17 @@ int hbd_ref_fe_frame(hbd_ref_fe_t *fe, const uint16_t *pix, int w, int pixel_w, 
 
 /* SCORES OF MANY VECTORS UNDER ONE IMAGE */
 int hbd_ref_score_vectors(const uint8_t *img, size_t len, int trees, int depth,
-                          const int32_t *feat, const double *dbl, int n, int64_t *score,
-                          int64_t *score_dbl, double *diverge) {
+                          const double *split, const int32_t *feat, const double *dbl, int n,
+                          int64_t *score, int64_t *score_dbl, double *diverge) {
   hbd_ref_ens_t e;
   int cause = hbd_ref_image_check(img, len, trees, depth);
 
   if (cause) return cause;
   if (hbd_ref_ens_from_image(&e, img, len, trees, depth)) return -1;
+  if (split && hbd_ref_ens_set_splits(&e, split, (size_t)trees * (((size_t)1 << depth) - 1))) {
+    hbd_ref_ens_release(&e);
+    return -1;
+  }
   for (int i = 0; i < n; i++) {
     hbd_ref_ens_score(&e, feat + 32 * i, score + 4 * i);
     if (dbl) {

@@ -38,10 +38,14 @@ def frame_features(case, frames):
 
 
 def training_features(case):
-    """Features of scene frames drawn with another seed, as a ground team trains on other data."""
+    """Features of scene frames drawn with another seed, as a ground team trains on other data.
+
+    Returns the integer features and the double features in feature units.
+    """
     train = dict(case, seed=case.get("train_seed", case["seed"] + 1000),
                  frames=case.get("train_frames", case["frames"]))
-    return frame_features(train, hbd_frames.scene_frames(train))[0].reshape(-1, 32)
+    feat, _, dbl = frame_features(train, hbd_frames.scene_frames(train))
+    return feat.reshape(-1, 32), hbd_image.to_real(dbl.reshape(-1, 32))
 
 
 def make_ensemble(case, feat, dbl, rng, thresholds=None):
@@ -49,10 +53,10 @@ def make_ensemble(case, feat, dbl, rng, thresholds=None):
     flat = feat.reshape(-1, 32)
     kind = p["kind"]
     if kind == "random":
-        source = flat
+        source, values = flat, hbd_image.to_real(dbl.reshape(-1, 32))
         if (thresholds or p.get("thresholds", "same")) == "train":
-            source = training_features(case)
-        e = hbd_ensemble.random_ensemble(b["trees"], b["depth"], source, p, rng)
+            source, values = training_features(case)
+        e = hbd_ensemble.random_ensemble(b["trees"], b["depth"], values, p, rng)
         exact = hbd_ensemble.score_exact(e, source)
         return hbd_ensemble.set_class_thresholds(e, exact, p.get("hit_share", 0.1))
     elif kind == "stump":
@@ -88,11 +92,63 @@ def check_directed(case, feat, flags, checks):
             t = min(2, s["tiles_x"] * s["tiles_y"] - 1)
             sat_all = full >= s["sat_level"]
             checks.check(f[t, 16] == full - s["pedestal"], "saturated tile peak")
-            checks.check(f[t, 15] == ((1 << 22) if sat_all else 0), "saturated tile area")
+            checks.check(f[t, 15] == ((1 << int(hbd_image.FRAC[15])) if sat_all else 0),
+                         "saturated tile area")
             size = 1 << s["tile_log2"]
-            var = Fraction(size * size - 1, 12 * size * size) * (1 << 22)
+            var = Fraction(size * size - 1, 12 * size * size) * (1 << int(hbd_image.FRAC[3]))
             checks.check(f[t, 3] == f[t, 4] == round(var) and f[t, 5] == 0, "flat tile variances")
             checks.check(f[t, 6] == 0 and fl[t] >> 6 & 1 == 0, "flat tile ELONG_A is 0 and computed")
+
+
+def check_conversion(checks):
+    """Threshold conversion on half-LSB points, on integers and at the clamps."""
+    lo, hi = hbd_image.FEAT_MIN, hbd_image.FEAT_MAX
+    for slot in range(32):
+        checks.check(hbd_refc.feature_frac(slot) == hbd_image.FRAC[slot], f"slot {slot}: F in C and Python")
+
+    points = []
+    for slot in (0, 1, 3, 6, 16, 18):
+        frac = int(hbd_image.FRAC[slot])
+        for k in (5, -6, 1000001, -7340033):
+            half = np.ldexp(k + 0.5, -frac)
+            whole = np.ldexp(float(k), -frac)
+            points += [(slot, np.nextafter(half, -np.inf), k), (slot, half, k),
+                       (slot, np.nextafter(half, np.inf), k), (slot, whole, k),
+                       (slot, np.nextafter(whole, -np.inf), k - 1), (slot, np.nextafter(whole, np.inf), k)]
+        points += [(slot, 0.0, 0), (slot, -1e-300, -1), (slot, 1e-300, 0),
+                   (slot, np.ldexp(float(hi), -frac), hi), (slot, np.ldexp(hi + 0.5, -frac), hi),
+                   (slot, np.ldexp(float(hi + 1), -frac), hi), (slot, 1e9, hi),
+                   (slot, np.ldexp(float(lo), -frac), lo), (slot, np.ldexp(lo + 0.5, -frac), lo),
+                   (slot, np.nextafter(np.ldexp(float(lo), -frac), -np.inf), lo), (slot, -1e9, lo)]
+
+    bad_convert = bad_image = bad_onnx = 0
+    for slot, t, want in points:
+        e = hbd_ensemble.empty(4, 1, classes=1)
+        e["feature"][0, 0] = slot
+        e["split"][0, 0] = t
+        e["threshold"] = hbd_image.thresholds(e)
+        e["leaf"][0, 1] = 1
+        bad_convert += int(e["threshold"][0, 0] != want)
+
+        img = hbd_image.build(e)
+        word = int.from_bytes(img[64:68], "little")
+        h = ((word >> 5) & 0xFFFFFF) - ((word >> 5 & 0x800000) << 1)
+        bad_image += int(h != want or word & 31 != slot)
+
+        # block rule on the image against onnxruntime on the real threshold
+        x = np.unique(np.clip([want - 1, want, want + 1], lo, hi))
+        feat = np.zeros((len(x), 32), np.int64)
+        feat[:, slot] = x
+        block = hbd_refc.score(img, 4, 1, feat)[:, 0]
+        onnx = hbd_onnx.Scorer(e).scores_lsb(feat)[:, 0]
+        inexpressible = (x == lo) & (np.ldexp(t, int(hbd_image.FRAC[slot])) < lo)
+        bad_onnx += int(np.any((block != onnx) & ~inexpressible))
+    n = len(points)
+    checks.check(bad_convert == 0, f"threshold conversion: {bad_convert} of {n} points off floor and clamp")
+    checks.check(bad_image == 0, f"threshold conversion: {bad_image} of {n} image node words wrong")
+    checks.check(bad_onnx == 0, f"threshold conversion: {bad_onnx} of {n} points where the block and "
+                 "onnxruntime part")
+    print(f"threshold conversion: {n} points, {bad_convert + bad_image + bad_onnx} wrong")
 
 
 def agreement(case, e, source, exact, on_dbl, diverge, checks):
@@ -146,12 +202,15 @@ def run(case_path, out):
         checks.check(got == cause, f"broken image {name}: cause {got}, expected {cause}")
 
     flat, flat_dbl = feat.reshape(-1, 32), dbl.reshape(-1, 32)
-    exact, sdbl, diverge = hbd_refc.score(img, b["trees"], b["depth"], flat, flat_dbl)
+    split = hbd_image.splits_lsb(e)
+    exact, sdbl, diverge = hbd_refc.score(img, b["trees"], b["depth"], flat, flat_dbl, split)
     scorer = hbd_onnx.Scorer(e)
     (out / "model.onnx").write_bytes(scorer.model.SerializeToString())
-    on_int = scorer.scores(flat)
-    on_dbl = scorer.scores(flat_dbl)
+    on_int = scorer.scores_lsb(flat)
+    on_dbl = scorer.scores_lsb(flat_dbl)
     checks.check(np.array_equal(hbd_ensemble.score_exact(e, flat), exact), "NumPy walk equals C exact scores")
+    checks.check(np.array_equal(hbd_ensemble.score_real(e, hbd_image.to_real(flat_dbl)), sdbl),
+                 "NumPy double walk equals C double-ensemble scores")
     checks.check(np.array_equal(on_int, exact.astype(np.float64)), "onnxruntime equals C exact scores")
     checks.check(np.array_equal(on_dbl, sdbl.astype(np.float64)), "onnxruntime equals C double-ensemble scores")
     if "on_threshold_vector" in e:
@@ -169,8 +228,9 @@ def run(case_path, out):
         other = "train" if p.get("thresholds", "same") == "same" else "same"
         e2 = make_ensemble(case, feat, dbl, np.random.default_rng(case["seed"] + 2), other)
         img2 = hbd_image.build(e2)
-        exact2, _, diverge2 = hbd_refc.score(img2, b["trees"], b["depth"], flat, flat_dbl)
-        on_dbl2 = hbd_onnx.Scorer(e2).scores(flat_dbl)
+        exact2, _, diverge2 = hbd_refc.score(img2, b["trees"], b["depth"], flat, flat_dbl,
+                                             hbd_image.splits_lsb(e2))
+        on_dbl2 = hbd_onnx.Scorer(e2).scores_lsb(flat_dbl)
         checks.check(np.array_equal(hbd_ensemble.score_exact(e2, flat), exact2),
                      f"NumPy walk equals C exact scores, thresholds from {other} frames")
         agreement(case, e2, other, exact2, on_dbl2, diverge2, checks)
@@ -199,6 +259,7 @@ def main():
     if len(sys.argv) < 3:
         sys.exit("usage: hbd_case.py OUTDIR CASE.json [CASE.json ...]")
     total = Checks()
+    check_conversion(total)
     for path in sys.argv[2:]:
         c = run(path, pathlib.Path(sys.argv[1]) / pathlib.Path(path).stem)
         total.passed += c.passed

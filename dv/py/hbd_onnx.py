@@ -6,12 +6,17 @@ import onnx
 import onnxruntime as ort
 from onnx import TensorProto, helper, numpy_helper
 
+import hbd_image
+
 BRANCH_LEQ = 0
 
 
 def build_model(e):
     """ai.onnx.ml TreeEnsemble (opset 5) with 4 targets plus the base scores.
 
+    Inputs are features in feature units and the splits are the ensemble's
+    real thresholds. The operator's double attributes hold both exactly, so
+    on the block's own features (x / 2^F) it must give the block's scores.
     A node sends feature <= threshold to its true branch, which is the left
     child, matching the block's rule that only feature > threshold goes right.
     """
@@ -27,7 +32,7 @@ def build_model(e):
             d = int(np.floor(np.log2(h + 1)))
             n = h - ((1 << d) - 1)
             feature.append(int(e["feature"][i, h]))
-            split.append(float(e["threshold"][i, h]))
+            split.append(float(e["split"][i, h]))
             for child, ids, leafs in ((2 * n, true_id, true_leaf), (2 * n + 1, false_id, false_leaf)):
                 if d + 1 == depth:
                     ids.append(leaf0 + child)
@@ -70,9 +75,14 @@ class Scorer:
         self.session = ort.InferenceSession(self.model.SerializeToString(), opts,
                                             providers=["CPUExecutionProvider"])
 
-    def scores(self, feat):
-        x = np.ascontiguousarray(feat, np.float64).reshape(-1, 32)
+    def scores(self, values):
+        """Scores of features in feature units."""
+        x = np.ascontiguousarray(values, np.float64).reshape(-1, 32)
         return self.session.run(["Y"], {"X": x})[0]
+
+    def scores_lsb(self, lsb):
+        """Scores of features in LSB units (block integers or model doubles)."""
+        return self.scores(hbd_image.to_real(np.asarray(lsb, np.float64).reshape(-1, 32)))
 
 
 def winners(scores, class_thr, classes):
@@ -91,7 +101,7 @@ def check_records(e, data):
     got = rec[valid, 8:12].view(np.int32).astype(np.float64)
     if not valid.any():
         return 0, 0
-    want = Scorer(e).scores(feat)
+    want = Scorer(e).scores_lsb(feat)
     cls, _, hit = winners(want, e["class_thr"], e["classes"])
     ok = np.all(want == got, axis=1)
     ok &= cls == (rec[valid, 0] >> 24 & 3)

@@ -27,8 +27,9 @@ def lib():
             + [ctypes.c_uint16] * 3 + [ctypes.c_int] + [ctypes.c_void_p] * 3
         _lib.hbd_ref_score_vectors.argtypes = [ctypes.c_void_p, ctypes.c_size_t, ctypes.c_int,
                                                ctypes.c_int, ctypes.c_void_p, ctypes.c_void_p,
-                                               ctypes.c_int, ctypes.c_void_p, ctypes.c_void_p,
-                                               ctypes.c_void_p]
+                                               ctypes.c_void_p, ctypes.c_int, ctypes.c_void_p,
+                                               ctypes.c_void_p, ctypes.c_void_p]
+        _lib.hbd_ref_feature_frac.argtypes = [ctypes.c_int]
         _lib.hbd_ref_image_check.argtypes = [ctypes.c_void_p, ctypes.c_size_t, ctypes.c_int,
                                              ctypes.c_int]
         _lib.hbd_ref_crc32.argtypes = [ctypes.c_void_p, ctypes.c_size_t]
@@ -78,9 +79,23 @@ def crc32(data):
     return lib().hbd_ref_crc32(_ptr(buf), len(buf))
 
 
-def score(img, trees, depth, feat, dbl=None):
-    """Exact scores, and double scores and divergence distances when dbl is given."""
+def feature_frac(slot):
+    return lib().hbd_ref_feature_frac(slot)
+
+
+def score(img, trees, depth, feat, dbl=None, split=None):
+    """Exact scores, and double scores and divergence distances when dbl is given.
+
+    split (real thresholds in LSB units, image order) replaces the image's
+    integer thresholds in the double walk.
+    """
     buf = np.frombuffer(bytes(img), np.uint8)
+    sptr = None
+    if split is not None:
+        split = np.ascontiguousarray(split, np.float64)
+        if len(split) != trees * ((1 << depth) - 1):
+            raise ValueError("split count")
+        sptr = _ptr(split)
     feat = np.ascontiguousarray(feat, np.int32)
     n = feat.shape[0]
     s = np.zeros((n, 4), np.int64)
@@ -90,8 +105,8 @@ def score(img, trees, depth, feat, dbl=None):
     if dbl is not None:
         dbl = np.ascontiguousarray(dbl, np.float64)
         dptr = _ptr(dbl)
-    cause = lib().hbd_ref_score_vectors(_ptr(buf), len(buf), trees, depth, _ptr(feat), dptr, n,
-                                        _ptr(s), _ptr(sd), _ptr(dv))
+    cause = lib().hbd_ref_score_vectors(_ptr(buf), len(buf), trees, depth, sptr, _ptr(feat), dptr,
+                                        n, _ptr(s), _ptr(sd), _ptr(dv))
     if cause:
         raise ValueError(f"image refused, cause {cause}")
     return (s, sd, dv) if dbl is not None else s

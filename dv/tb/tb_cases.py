@@ -22,16 +22,21 @@ def features(case, frames):
 
 
 def training_features(case):
+    """Integer features and double features in feature units of frames of another seed."""
     train = dict(case, seed=case["train_seed"], frames=case.get("train_frames", case["frames"]))
-    return features(train, hbd_frames.scene_frames(train))[0].reshape(-1, 32)
+    feat, dbl = features(train, hbd_frames.scene_frames(train))
+    return feat.reshape(-1, 32), hbd_image.to_real(dbl.reshape(-1, 32))
 
 
-def make_ensemble(case, spec, test_feat, rng):
+def make_ensemble(case, spec, test_feat, test_dbl, rng):
     b = case["build"]
     kind = spec["kind"]
     if kind == "random":
-        source = training_features(case) if spec.get("thresholds", "train") == "train" else test_feat
-        e = hbd_ensemble.random_ensemble(b["trees"], b["depth"], source, spec, rng)
+        if spec.get("thresholds", "train") == "train":
+            source, values = training_features(case)
+        else:
+            source, values = test_feat, hbd_image.to_real(test_dbl)
+        e = hbd_ensemble.random_ensemble(b["trees"], b["depth"], values, spec, rng)
         scores = hbd_ensemble.score_exact(e, source)
         e = hbd_ensemble.set_class_thresholds(e, scores, spec.get("hit_share", 0.1))
     elif kind in ("stump", "on_threshold"):
@@ -71,16 +76,17 @@ def run(path, out_root):
     for i, (img, kind) in enumerate(zip(frames, kinds)):
         img.astype("<u2").tofile(out / f"frame_{i:03d}.raw")
         lines.append(f"frame frame_{i:03d}.raw {kind}")
-    test_feat = features(case, frames)[0]
+    test_feat, test_dbl = features(case, frames)
 
     for k, spec in enumerate(case.get("ensembles", [])):
-        e = make_ensemble(case, spec, test_feat.reshape(-1, 32), rng)
+        e = make_ensemble(case, spec, test_feat.reshape(-1, 32), test_dbl.reshape(-1, 32), rng)
         img = hbd_image.build(e)
         (out / f"model_{k}.bin").write_bytes(img)
         hbd_ensemble.save(e, out / f"ensemble_{k}.npz")
+        hbd_image.write_splits(out / f"splits_{k}.bin", e)
         thr = " ".join(str(int(x)) for x in e["class_thr"])
         lines.append(f"ensemble model_{k}.bin ensemble_{k}.npz {int(e['model_id']) & 0xFFFFFFFF} "
-                     f"{int(e['classes'])} {thr}")
+                     f"{int(e['classes'])} {thr} splits_{k}.bin")
         if k == 0 and case.get("broken"):
             for name in case["broken"]:
                 (out / f"broken_{name}.bin").write_bytes(hbd_image.build(e, name))

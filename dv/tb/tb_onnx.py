@@ -44,7 +44,7 @@ def main():
         # floating point: onnxruntime on the double features against the block's decision
         sel = tiles[tiles["model"] == model_id]
         if len(sel):
-            scores = hbd_onnx.Scorer(e).scores(sel["dbl"])
+            scores = hbd_onnx.Scorer(e).scores_lsb(sel["dbl"])
             cls, _, hit = hbd_onnx.winners(scores, e["class_thr"], e["classes"])
             same = (cls == sel["cls"]) & (hit.astype(np.uint32) == sel["hit"])
             measured += len(sel)

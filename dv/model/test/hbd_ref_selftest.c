@@ -286,6 +286,32 @@ static void test_ensemble(void) {
   CHECK(s[0] == 121 && s[2] == 0, "dbl %lld %lld", (long long)s[0], (long long)s[2]);
   dist = hbd_ref_ens_diverge(&e, fa, da);
   CHECK(fabs(dist - 0.1) < 1e-12, "diverge %f", dist);
+
+  /* real thresholds replace the image's in the double walks only */
+  {
+    double split[TREES * 3];
+
+    for (int d = 0; d < DEPTH; d++)
+      for (int n = 0; n < (1 << d); n++)
+        for (int i = 0; i < TREES; i++) {
+          size_t k = hbd_ref_word_index(TREES, d, n, i);
+          split[k] = (double)((int32_t)(e.word[k] << 3) >> 8);
+        }
+    split[hbd_ref_word_index(TREES, 1, 0, 1)] = 50.4;
+    CHECK_EQ(hbd_ref_ens_set_splits(&e, split, TREES * 3 - 1), -1);
+    CHECK_EQ(hbd_ref_ens_set_splits(&e, split, TREES * 3), 0);
+    for (int i = 0; i < 32; i++) da[i] = fa[i];
+    da[2] = 50.3;
+    hbd_ref_ens_score_dbl(&e, da, s, NULL);
+    CHECK(s[0] == 101 && s[1] == -50 && s[2] == 7, "split dbl %lld %lld %lld", (long long)s[0],
+          (long long)s[1], (long long)s[2]);
+    hbd_ref_ens_score(&e, fa, s);
+    CHECK(s[0] == 101 && s[1] == -50, "split exact %lld %lld", (long long)s[0], (long long)s[1]);
+    CHECK(isinf(hbd_ref_ens_diverge(&e, fa, da)), "no parting below the real threshold");
+    da[2] = 50.45;
+    dist = hbd_ref_ens_diverge(&e, fa, da);
+    CHECK(fabs(dist - 0.05) < 1e-9, "split diverge %f", dist);
+  }
   hbd_ref_ens_release(&e);
 }
 
