@@ -979,6 +979,17 @@ const Case &load_case(const std::string &name) {
                                       build.depth);
       check(rc == 0, "case %s: ensemble image %s refused by the model", name.c_str(),
             image.c_str());
+
+      // real thresholds for the double-precision ensemble, when the case has them
+      std::string splits;
+      if (rc == 0 && s >> splits) {
+        auto bytes = read_file(c->dir + "/" + splits);
+        std::vector<double> split(bytes.size() / sizeof(double));
+        if (!split.empty()) std::memcpy(split.data(), bytes.data(), split.size() * sizeof(double));
+        check(bytes.size() % sizeof(double) == 0 &&
+                  hbd_ref_ens_set_splits(&e.ens, split.data(), split.size()) == 0,
+              "case %s: thresholds %s do not fit the image", name.c_str(), splits.c_str());
+      }
       c->ens.push_back(e);
     } else if (key == "broken") {
       std::string kind, file;
