@@ -12,7 +12,7 @@ UNIT_TESTS := wrappers mul_wide div log2 moments features lane ensemble trigger 
 TOP_TESTS  := model stimulus top_small top_default
 TESTS      := $(UNIT_TESTS) $(TOP_TESTS)
 
-.PHONY: ci lint elab test formal coverage mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix test-,$(TESTS))
+.PHONY: ci lint elab test formal coverage mutants accuracy clean $(addprefix lint-,$(BUILDS)) $(addprefix test-,$(TESTS))
 
 ci: lint elab test formal
 
@@ -49,6 +49,10 @@ formal:
 # COVERAGE (outside CI)
 coverage:
 	bash dv/coverage/run.sh
+
+# DECISION ACCURACY (default build, outside CI)
+accuracy:
+	bash dv/accuracy/run.sh
 
 # MUTANTS (deliberate test bugs on copies, outside CI)
 mutants:
