@@ -5,7 +5,8 @@ module tb_log2;
   localparam int INSTANCES = 3;
   localparam int IN_WIDTHS[INSTANCES] = '{36, 34, 24};
   localparam int INT_W = 6;
-  localparam int FRAC_W = 30;
+  localparam int FRAC_W = 34;
+  localparam int SEGMENTS = 1 << LOG2_SEG_W;
   localparam int RANDOM_OPS = 150000;
   localparam longint RESET_CYCLE = 150000;
   localparam longint WATCHDOG_CYCLES = 2000000;
@@ -16,6 +17,21 @@ module tb_log2;
     input longint unsigned x,
     input longint unsigned y,
     input int frac_w
+  );
+  import "DPI-C" function void log2_format(
+    input int mant_f,
+    input int seg_w,
+    input int sq_w,
+    input int sum_f,
+    input int c1_f,
+    input int c2_f,
+    input int frac_w
+  );
+  import "DPI-C" function void log2_table(
+    input int index,
+    input longint unsigned c0,
+    input longint unsigned c1,
+    input longint unsigned c2
   );
   import "DPI-C" function void tb_pass();
   import "DPI-C" function void tb_fail(input string what);
@@ -31,6 +47,28 @@ module tb_log2;
   always #5 clk = ~clk;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // TABLE FOR THE C MODEL
+  logic [LOG2_SEG_W-1:0] table_index;
+  logic [LOG2_ROM_W-1:0] table_word;
+
+  hbd_log2_rom u_table (
+      .in_index(table_index),
+      .out_word(table_word)
+  );
+
+  bit table_done = 1'b0;
+
+  initial begin
+    log2_format(LOG2_MANT_F, LOG2_SEG_W, LOG2_SQ_W, LOG2_SUM_F, LOG2_C1_F, LOG2_C2_F, FRAC_W);
+    for (int i = 0; i < SEGMENTS; i++) begin
+      table_index = LOG2_SEG_W'(i);
+      #1;
+      log2_table(i, 64'(table_word[LOG2_C0_LSB+:LOG2_C0_W]), 64'(table_word[LOG2_C1_LSB+:LOG2_C1_W]),
+                 64'(table_word[LOG2_C2_LSB+:LOG2_C2_W]));
+    end
+    table_done = 1'b1;
+  end
 
   // RESET
   // A second reset pulse lands in the middle of the random traffic, so the
@@ -91,16 +129,16 @@ module tb_log2;
       initial begin
         longint unsigned x;
         longint unsigned width;
-        wait (rst_n === 1'b1);
+        wait (rst_n === 1'b1 && table_done);
 
-        // every input below 2^10
-        for (int k = 1; k < 1024; k++) issue(64'(k));
+        // every input up to the first exponent with two words a segment
+        for (int k = 1; k < 2 * SEGMENTS; k++) issue(64'(k));
 
         // every segment at every exponent: both ends, the middle and a
         // random point
-        for (int e = 10; e < IN_W; e++) begin
-          width = 64'd1 << (e - 9);
-          for (int s = 0; s < 512; s++) begin
+        for (int e = LOG2_SEG_W + 1; e < IN_W; e++) begin
+          width = 64'd1 << (e - LOG2_SEG_W);
+          for (int s = 0; s < SEGMENTS; s++) begin
             x = (64'd1 << e) + longint'(s) * width;
             issue(x);
             issue(x + width - 1);
