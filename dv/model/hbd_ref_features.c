@@ -5,8 +5,11 @@
 
 #define FEAT_MIN (-(1 << 23))
 #define FEAT_MAX ((1 << 23) - 1)
-#define F_POS 22
-#define F_LOG 17
+#define F_LOG   18   /* LOGFLUX, FRAC_B */
+#define F_DLOG  20   /* DLOGFLUX, DLOGMIN */
+#define F_POS   23   /* centroids and their shifts */
+#define F_VAR   25   /* variances and covariance */
+#define F_RATIO 22   /* elongation and areas */
 
 enum {
   S_LOGFLUX = 0, S_CX, S_CY, S_VARX, S_VARY, S_COV, S_ELONG,
@@ -16,17 +19,27 @@ enum {
 };
 
 int hbd_ref_feature_frac(int slot) {
-  if (slot == S_LOGFLUX || slot == S_BRIGHT + S_LOGFLUX || slot == S_FRAC_B ||
-      slot == S_DLOGFLUX || slot == S_DLOGMIN)
-    return F_LOG;
-  if (slot == S_PEAK || slot == S_DPEAK || slot > S_OFFY_B) return 0;
-  return F_POS;
+  static const int frac[32] = {
+      F_LOG,   F_POS,  F_POS, F_VAR,  F_VAR,  F_VAR, F_RATIO,
+      F_LOG,   F_POS,  F_POS, F_VAR,  F_VAR,  F_VAR, F_RATIO,
+      F_RATIO, F_RATIO, 0,    F_LOG,  F_DLOG, F_DLOG, 0,
+      F_POS,   F_POS,  F_POS, F_POS};
+
+  return slot >= 0 && slot < 32 ? frac[slot] : 0;
 }
 
 static int32_t clamp24(hbd_s128 x) {
   if (x < FEAT_MIN) return FEAT_MIN;
   if (x > FEAT_MAX) return FEAT_MAX;
   return (int32_t)x;
+}
+
+/* The double value saturates like the feature, so that the rounding figures
+   and the double ensemble see the feature the specification defines. */
+static double clamp_dbl(double v) {
+  if (v < (double)FEAT_MIN) return (double)FEAT_MIN;
+  if (v > (double)FEAT_MAX) return (double)FEAT_MAX;
+  return v;
 }
 
 /* RNE(num * 2^frac / den), den > 0. The shifted numerator stays below 2^120
@@ -39,7 +52,7 @@ static int32_t div_rne(hbd_s128 num, hbd_u128 den, int frac, double *dbl) {
   long double exact = ((long double)mag) / (long double)den;
 
   if (r > den - r || (r == den - r && (q & 1u))) q++;
-  *dbl = (double)(neg ? -exact : exact);
+  *dbl = clamp_dbl((double)(neg ? -exact : exact));
   return clamp24(neg ? -(hbd_s128)q : (hbd_s128)q);
 }
 
@@ -55,11 +68,11 @@ static __float128 log2_exact(hbd_u128 n) {
   return log2q((__float128)n) + e;
 }
 
-static int32_t log_rne(__float128 v, double *dbl) {
-  __float128 s = v * (__float128)(1 << F_LOG);
+static int32_t log_rne(__float128 v, int frac, double *dbl) {
+  __float128 s = v * (__float128)(1 << frac);
   __float128 r = rintq(s);
 
-  *dbl = (double)s;
+  *dbl = clamp_dbl((double)s);
   if (r < (__float128)FEAT_MIN) return FEAT_MIN;
   if (r > (__float128)FEAT_MAX) return FEAT_MAX;
   return (int32_t)r;
@@ -72,8 +85,8 @@ static void set_features(const hbd_ref_set_t *s, int tile_log2, int32_t *feat, d
 
   if (n == 0) {
     feat[base + S_LOGFLUX] = FEAT_MIN;
-    feat[base + S_CX] = 1 << 21;
-    feat[base + S_CY] = 1 << 21;
+    feat[base + S_CX] = 1 << (F_POS - 1);
+    feat[base + S_CY] = 1 << (F_POS - 1);
     for (int i = S_VARX; i <= S_ELONG; i++) feat[base + i] = 0;
     for (int i = S_LOGFLUX; i <= S_ELONG; i++) {
       dbl[base + i] = feat[base + i];
@@ -88,19 +101,20 @@ static void set_features(const hbd_ref_set_t *s, int tile_log2, int32_t *feat, d
   hbd_u128 den1 = n << tile_log2;
   hbd_u128 den2 = (n * n) << (2 * tile_log2);
 
-  feat[base + S_LOGFLUX] = log_rne(log2_exact(n), &dbl[base + S_LOGFLUX]);
+  feat[base + S_LOGFLUX] =
+      log_rne(log2_exact(n) - 2 * tile_log2, F_LOG, &dbl[base + S_LOGFLUX]);
   feat[base + S_CX] = div_rne((hbd_s128)s->m10, den1, F_POS, &dbl[base + S_CX]);
   feat[base + S_CY] = div_rne((hbd_s128)s->m01, den1, F_POS, &dbl[base + S_CY]);
-  feat[base + S_VARX] = div_rne(mu20, den2, F_POS, &dbl[base + S_VARX]);
-  feat[base + S_VARY] = div_rne(mu02, den2, F_POS, &dbl[base + S_VARY]);
-  feat[base + S_COV] = div_rne(mu11, den2, F_POS, &dbl[base + S_COV]);
+  feat[base + S_VARX] = div_rne(mu20, den2, F_VAR, &dbl[base + S_VARX]);
+  feat[base + S_VARY] = div_rne(mu02, den2, F_VAR, &dbl[base + S_VARY]);
+  feat[base + S_COV] = div_rne(mu11, den2, F_VAR, &dbl[base + S_COV]);
   if (mu20 + mu02 == 0) {
     feat[base + S_ELONG] = 0;
     dbl[base + S_ELONG] = 0.0;
     *flags |= 1u << (base + S_ELONG);
   } else {
     feat[base + S_ELONG] =
-        div_rne(mu20 - mu02, (hbd_u128)(mu20 + mu02), F_POS, &dbl[base + S_ELONG]);
+        div_rne(mu20 - mu02, (hbd_u128)(mu20 + mu02), F_RATIO, &dbl[base + S_ELONG]);
   }
 }
 
@@ -129,8 +143,8 @@ void hbd_ref_features(const hbd_ref_moments_t *m, const hbd_ref_hist_t *h, int t
   set_features(&m->bright, tile_log2, feat, dbl, flags, S_BRIGHT);
 
   /* Areas are exact shifts because T^2 divides 2^22 for T up to 2048 */
-  feat[S_AREA_B] = clamp24((hbd_s128)m->nbright << (F_POS - 2 * tile_log2));
-  feat[S_AREA_SAT] = clamp24((hbd_s128)m->nsat << (F_POS - 2 * tile_log2));
+  feat[S_AREA_B] = clamp24((hbd_s128)m->nbright << (F_RATIO - 2 * tile_log2));
+  feat[S_AREA_SAT] = clamp24((hbd_s128)m->nsat << (F_RATIO - 2 * tile_log2));
   feat[S_PEAK] = (int32_t)m->peak;
   dbl[S_AREA_B] = feat[S_AREA_B];
   dbl[S_AREA_SAT] = feat[S_AREA_SAT];
@@ -139,13 +153,14 @@ void hbd_ref_features(const hbd_ref_moments_t *m, const hbd_ref_hist_t *h, int t
   if (nb == 0)
     set_default(feat, dbl, flags, S_FRAC_B, FEAT_MIN);
   else
-    feat[S_FRAC_B] = log_rne(log2_exact(nb) - log2_exact(na), &dbl[S_FRAC_B]);
+    feat[S_FRAC_B] = log_rne(log2_exact(nb) - log2_exact(na), F_LOG, &dbl[S_FRAC_B]);
 
   /* TEMPORAL FEATURES */
   if (na == 0 || !prev_ok) {
     set_default(feat, dbl, flags, S_DLOGFLUX, 0);
   } else {
-    feat[S_DLOGFLUX] = log_rne(log2_exact(na) - log2_exact(prev->m00), &dbl[S_DLOGFLUX]);
+    feat[S_DLOGFLUX] =
+        log_rne(log2_exact(na) - log2_exact(prev->m00), F_DLOG, &dbl[S_DLOGFLUX]);
   }
 
   for (int i = 0; i < count; i++) {
@@ -156,7 +171,7 @@ void hbd_ref_features(const hbd_ref_moments_t *m, const hbd_ref_hist_t *h, int t
   if (na == 0 || !have_min)
     set_default(feat, dbl, flags, S_DLOGMIN, 0);
   else
-    feat[S_DLOGMIN] = log_rne(log2_exact(na) - log2_exact(min), &dbl[S_DLOGMIN]);
+    feat[S_DLOGMIN] = log_rne(log2_exact(na) - log2_exact(min), F_DLOG, &dbl[S_DLOGMIN]);
 
   if (!prev) {
     set_default(feat, dbl, flags, S_DPEAK, 0);

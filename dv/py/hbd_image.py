@@ -10,9 +10,9 @@ FEAT_MIN = -(1 << 23)
 FEAT_MAX = (1 << 23) - 1
 
 # fraction bits of feature slots 0 to 31
-FRAC = np.array([17, 22, 22, 22, 22, 22, 22,
-                 17, 22, 22, 22, 22, 22, 22,
-                 22, 22, 0, 17, 17, 17, 0, 22, 22, 22, 22,
+FRAC = np.array([18, 23, 23, 25, 25, 25, 22,
+                 18, 23, 23, 25, 25, 25, 22,
+                 22, 22, 0, 18, 20, 20, 0, 23, 23, 23, 23,
                  0, 0, 0, 0, 0, 0, 0], np.int64)
 
 # broken variant: LOAD_STATUS cause it must raise

@@ -15,8 +15,10 @@ def build_model(e):
     """ai.onnx.ml TreeEnsemble (opset 5) with 4 targets plus the base scores.
 
     Inputs are features in feature units and the splits are the ensemble's
-    real thresholds. The operator's double attributes hold both exactly, so
-    on the block's own features (x / 2^F) it must give the block's scores.
+    real thresholds. The splits go in as a double tensor and the input is
+    double, so onnxruntime holds every threshold exactly and compares in
+    double. The image is converted from these same values, so on the block's
+    own features (x / 2^F, exact) it must give the block's scores.
     A node sends feature <= threshold to its true branch, which is the left
     child, matching the block's rule that only feature > threshold goes right.
     """

@@ -123,9 +123,9 @@ static void test_features(void) {
   px[20 * 64 + 10] = 1000;
   hbd_ref_tile_moments(px, 64, 6, 16, 0, 0xFFFF, 500, &m);
   hbd_ref_features(&m, NULL, 6, f, &fl, d);
-  CHECK_EQ(f[1], 655360);     /* 10/64 * 2^22 */
-  CHECK_EQ(f[2], 1310720);
-  CHECK_EQ(f[8], 655360);
+  CHECK_EQ(f[1], 1310720);    /* 10/64 * 2^23 */
+  CHECK_EQ(f[2], 2621440);
+  CHECK_EQ(f[8], 1310720);
   CHECK_EQ(f[10], 0);
   CHECK_EQ(f[11], 0);
   CHECK_EQ(f[12], 0);
@@ -136,20 +136,22 @@ static void test_features(void) {
   CHECK_EQ(f[17], 0);         /* all flux bright */
   CHECK_EQ(f[20], 0);
   CHECK_EQ(f[23], 0);
-  CHECK_EQ(f[0], 1306235);    /* log2(1000) * 2^17 = 1306235.28 */
+  CHECK_EQ(f[0], -533257);    /* (log2(1000) - 12) * 2^18 = -533257.44 */
+  CHECK_EQ(f[7], -533257);
 
   /* empty tile */
   memset(&m, 0, sizeof(m));
   hbd_ref_features(&m, NULL, 6, f, &fl, d);
   CHECK_EQ(f[0], -8388608);
-  CHECK_EQ(f[1], 2097152);
+  CHECK_EQ(f[1], 4194304);    /* one half */
+  CHECK_EQ(f[2], 4194304);
   CHECK_EQ(f[7], -8388608);
   CHECK_EQ(f[17], -8388608);
   CHECK(fl == 0x1FE3FFFu, "empty flags %08x", fl);
 
-  /* rounding ties: N = 2^17, M10 odd gives k + 1/2 */
+  /* rounding ties: N = 2^18, M10 odd gives k + 1/2 */
   memset(&m, 0, sizeof(m));
-  m.all.m00 = 1u << 17;
+  m.all.m00 = 1u << 18;
   m.all.m10 = 1;
   hbd_ref_features(&m, NULL, 6, f, &fl, d);
   CHECK_EQ(f[1], 0);          /* 0.5 to even */
@@ -158,10 +160,10 @@ static void test_features(void) {
   CHECK_EQ(f[1], 2);          /* 1.5 to even */
   CHECK(d[1] == 1.5, "dbl %f", d[1]);
 
-  /* negative ties: N = 4096, COV = -(M10 M01) / 2^14 / 4096 */
+  /* negative ties: N = 4096, COV = -(M10 M01) / 2^11 */
   memset(&m, 0, sizeof(m));
   m.all.m00 = 4096;
-  m.all.m10 = 8192;
+  m.all.m10 = 1024;
   m.all.m01 = 5;
   hbd_ref_features(&m, NULL, 6, f, &fl, d);
   CHECK_EQ(f[5], -2);         /* -2.5 */
@@ -173,7 +175,9 @@ static void test_features(void) {
   memset(&m, 0, sizeof(m));
   m.all.m00 = 3;
   hbd_ref_features(&m, NULL, 6, f, &fl, d);
-  CHECK_EQ(f[0], 207744);     /* 207744.205 */
+  CHECK_EQ(f[0], -2730240);   /* -2730239.59 */
+  hbd_ref_features(&m, NULL, 9, f, &fl, d);
+  CHECK_EQ(f[0], -4303104);   /* T = 512: (log2(3) - 18) * 2^18 = -4303103.59 */
 
   /* history: prev N = 500, an empty entry, then N = 250 */
   memset(&h, 0, sizeof(h));
@@ -188,11 +192,11 @@ static void test_features(void) {
   px[20 * 64 + 10] = 1000;
   hbd_ref_tile_moments(px, 64, 6, 16, 0, 0xFFFF, 0xFFFF, &m);
   hbd_ref_features(&m, &h, 6, f, &fl, d);
-  CHECK_EQ(f[18], 131072);    /* log2(1000/500) */
-  CHECK_EQ(f[19], 262144);    /* log2(1000/250) */
+  CHECK_EQ(f[18], 1048576);   /* log2(1000/500) * 2^20 */
+  CHECK_EQ(f[19], 2097152);   /* log2(1000/250) */
   CHECK_EQ(f[20], 600);
-  CHECK_EQ(f[21], 131072);    /* (10 - 8) / 64 * 2^22 */
-  CHECK_EQ(f[22], 262144);
+  CHECK_EQ(f[21], 262144);    /* (10 - 8) / 64 * 2^23 */
+  CHECK_EQ(f[22], 524288);
   CHECK(fl == (0x7Fu << 7 | 1u << 6 | 1u << 17 | 1u << 23 | 1u << 24), "hist flags %08x", fl);
 
   /* prev empty: DLOGFLUX and DCX default, DPEAK does not */
@@ -202,6 +206,22 @@ static void test_features(void) {
   hbd_ref_features(&m, &h, 6, f, &fl, d);
   CHECK((fl >> 18 & 0x1Fu) == 0x19u, "prev empty flags %08x", fl);
   CHECK_EQ(f[20], 1000);
+
+  /* DLOGFLUX and DLOGMIN saturate to [-8, 8), their doubles with them */
+  memset(&h, 0, sizeof(h));
+  h.count = 1;
+  h.e[0].m00 = 1;
+  hbd_ref_features(&m, &h, 6, f, &fl, d);
+  CHECK(f[18] == 8388607 && f[19] == 8388607, "log2(1000) saturates: %d %d", f[18], f[19]);
+  CHECK(d[18] == 8388607.0 && d[19] == 8388607.0, "saturated doubles %f %f", d[18], d[19]);
+  h.e[0].m00 = 1u << 20;
+  hbd_ref_features(&m, &h, 6, f, &fl, d);
+  CHECK(f[18] == -8388608 && f[19] == -8388608, "log2(1000 / 2^20) saturates: %d %d", f[18],
+        f[19]);
+  CHECK(d[18] == -8388608.0, "saturated double %f", d[18]);
+  h.e[0].m00 = 4000;   /* log2(1/4) = -2 */
+  hbd_ref_features(&m, &h, 6, f, &fl, d);
+  CHECK_EQ(f[18], -2097152);
 
   /* history keeps 8 entries, newest first */
   memset(&h, 0, sizeof(h));
@@ -476,7 +496,7 @@ static void test_block(void) {
     CHECK_EQ(reg(r, HBD_REG_CNT_ACCEPTED), 1);
     CHECK_EQ(drain(r, w, 0, NULL), 1);
     CHECK_EQ(w[0], 0x00002C02u);   /* hit, trigger, clear persistence */
-    CHECK_EQ(w[16 + 1], 655360);
+    CHECK_EQ(w[16 + 1], 1310720);   /* CX_A = 10/64 at F = 23 */
 
     /* short line, stray beats, missing line, refused apply */
     hbd_ref_beat(r, ++cyc, 0, 0, 0);
