@@ -1,10 +1,12 @@
 #include <math.h>
+#include <quadmath.h>
 #include <stdint.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
 #include "hbd_ref.h"
+#include "log2_model.h"
 #include "svdpi.h"
 #include "verilated.h"
 
@@ -31,6 +33,9 @@ enum {
   K_EXTREME,   /* uniform pixels over the whole range */
   K_CORNER,    /* one full-scale pixel at the far corner */
   K_SCALED,    /* flat tile of a given level, for directed history */
+  K_FAINT_B,   /* full-scale tile whose bright set is replaced by one pixel of 1 */
+  K_SUM,       /* pixels summing to the level exactly */
+  K_PAIR,      /* one bright pixel and a dimmer rest, from the FRAC_B tie list */
   KINDS
 };
 
@@ -38,6 +43,7 @@ typedef struct {
   int tile;
   int32_t feat[FEATURES];
   uint32_t flags;
+  uint32_t ties;  /* slots whose unrounded log2 value is an exact tie */
   double dbl[FEATURES];
   hbd_ref_moments_t m;
 } expect_t;
@@ -65,6 +71,7 @@ static long kind_count[KINDS];
 static long no_hist_tiles, hist_tiles, full_hist_tiles;
 static long flag_count[FEATURES];
 static double max_div_err;
+static long sat_low[FEATURES], sat_high[FEATURES];
 
 /* splitmix64 */
 static uint64_t rnd64(void) {
@@ -99,6 +106,287 @@ void feat_frame(int tlog2, int flagged) {
   frame_tlog2 = tlog2;
   frame_flagged = flagged;
   memset(pending_valid, 0, sizeof(pending_valid));
+}
+
+/* REFERENCE FEATURES
+   Written from the Features section of the specification: every value is
+   formed exactly in 128-bit integers or binary128 and rounded once. */
+enum {
+  S_LOGFLUX = 0, S_CX, S_CY, S_VARX, S_VARY, S_COV, S_ELONG,
+  S_BRIGHT = 7,
+  S_AREA_B = 14, S_AREA_SAT, S_PEAK, S_FRAC_B, S_DLOGFLUX, S_DLOGMIN, S_DPEAK,
+  S_DCX, S_DCY, S_OFFX_B, S_OFFY_B
+};
+
+#define FEAT_MIN (-(1 << 23))
+#define FEAT_MAX ((1 << 23) - 1)
+#define F_CENT 23
+#define F_MOM2 25
+#define F_UNIT 22
+#define F_LOG 18
+#define F_DLOG 20
+
+static int32_t clamp24(hbd_s128 x) { return x < FEAT_MIN ? FEAT_MIN : x > FEAT_MAX ? FEAT_MAX : (int32_t)x; }
+
+/* RNE(num * 2^shift / den) with den > 0 */
+static int32_t ref_div(hbd_s128 num, hbd_u128 den, int shift, double *dbl) {
+  int neg = num < 0;
+  hbd_u128 mag = (hbd_u128)(neg ? -num : num) << shift;
+  hbd_u128 q = mag / den;
+  hbd_u128 r = mag % den;
+
+  if (2 * r > den || (2 * r == den && (q & 1u))) q++;
+  *dbl = (double)((__float128)mag / (__float128)den) * (neg ? -1.0 : 1.0);
+  return clamp24(neg ? -(hbd_s128)q : (hbd_s128)q);
+}
+
+/* log2 of a positive integer below 2^64 */
+static __float128 ref_log2(hbd_u128 n) { return log2q((__float128)(uint64_t)n); }
+
+/* A log2 value or difference is an integer or irrational, so binary128
+   decides its rounding. */
+static int32_t ref_log(__float128 v, int frac, double *dbl) {
+  __float128 s = ldexpq(v, frac);
+  __float128 r = rintq(s);
+
+  *dbl = (double)s;
+  if (r < (__float128)FEAT_MIN) return FEAT_MIN;
+  if (r > (__float128)FEAT_MAX) return FEAT_MAX;
+  return (int32_t)r;
+}
+
+static void ref_default(int32_t *feat, double *dbl, uint32_t *flags, int slot, int32_t value) {
+  feat[slot] = value;
+  dbl[slot] = value;
+  *flags |= 1u << slot;
+}
+
+static void ref_set(const hbd_ref_set_t *s, int tlog2, int32_t *feat, double *dbl, uint32_t *flags,
+                    int base) {
+  hbd_u128 n = s->m00;
+  hbd_s128 mu20, mu02, mu11;
+
+  if (n == 0) {
+    ref_default(feat, dbl, flags, base + S_LOGFLUX, FEAT_MIN);
+    ref_default(feat, dbl, flags, base + S_CX, 1 << (F_CENT - 1));
+    ref_default(feat, dbl, flags, base + S_CY, 1 << (F_CENT - 1));
+    for (int i = S_VARX; i <= S_ELONG; i++) ref_default(feat, dbl, flags, base + i, 0);
+    return;
+  }
+
+  mu20 = (hbd_s128)(n * s->m20) - (hbd_s128)(s->m10 * s->m10);
+  mu02 = (hbd_s128)(n * s->m02) - (hbd_s128)(s->m01 * s->m01);
+  mu11 = (hbd_s128)(n * s->m11) - (hbd_s128)(s->m10 * s->m01);
+
+  feat[base + S_LOGFLUX] = ref_log(ref_log2(n) - 2 * tlog2, F_LOG, &dbl[base + S_LOGFLUX]);
+  feat[base + S_CX] = ref_div((hbd_s128)s->m10, n, F_CENT - tlog2, &dbl[base + S_CX]);
+  feat[base + S_CY] = ref_div((hbd_s128)s->m01, n, F_CENT - tlog2, &dbl[base + S_CY]);
+  feat[base + S_VARX] = ref_div(mu20, n * n, F_MOM2 - 2 * tlog2, &dbl[base + S_VARX]);
+  feat[base + S_VARY] = ref_div(mu02, n * n, F_MOM2 - 2 * tlog2, &dbl[base + S_VARY]);
+  feat[base + S_COV] = ref_div(mu11, n * n, F_MOM2 - 2 * tlog2, &dbl[base + S_COV]);
+  if (mu20 + mu02 == 0)
+    ref_default(feat, dbl, flags, base + S_ELONG, 0);
+  else
+    feat[base + S_ELONG] = ref_div(mu20 - mu02, (hbd_u128)(mu20 + mu02), F_UNIT, &dbl[base + S_ELONG]);
+}
+
+static void ref_features(const hbd_ref_moments_t *m, const hbd_ref_hist_t *h, int tlog2,
+                         int32_t *feat, uint32_t *flags, double *dbl) {
+  hbd_u128 na = m->all.m00;
+  hbd_u128 nb = m->bright.m00;
+  int count = h ? h->count : 0;
+  const hbd_ref_hist_entry_t *prev = count ? &h->e[0] : NULL;
+  int prev_ok = prev && !prev->empty;
+  uint64_t min = 0;
+
+  memset(feat, 0, FEATURES * sizeof(*feat));
+  memset(dbl, 0, FEATURES * sizeof(*dbl));
+  *flags = 0;
+
+  ref_set(&m->all, tlog2, feat, dbl, flags, 0);
+  ref_set(&m->bright, tlog2, feat, dbl, flags, S_BRIGHT);
+
+  feat[S_AREA_B] = (int32_t)((hbd_s128)m->nbright << (F_UNIT - 2 * tlog2));
+  feat[S_AREA_SAT] = (int32_t)((hbd_s128)m->nsat << (F_UNIT - 2 * tlog2));
+  feat[S_PEAK] = (int32_t)m->peak;
+  dbl[S_AREA_B] = feat[S_AREA_B];
+  dbl[S_AREA_SAT] = feat[S_AREA_SAT];
+  dbl[S_PEAK] = feat[S_PEAK];
+
+  if (nb == 0)
+    ref_default(feat, dbl, flags, S_FRAC_B, FEAT_MIN);
+  else
+    feat[S_FRAC_B] = ref_log(ref_log2(nb) - ref_log2(na), F_LOG, &dbl[S_FRAC_B]);
+
+  if (na == 0 || !prev_ok)
+    ref_default(feat, dbl, flags, S_DLOGFLUX, 0);
+  else
+    feat[S_DLOGFLUX] = ref_log(ref_log2(na) - ref_log2(prev->m00), F_DLOG, &dbl[S_DLOGFLUX]);
+
+  for (int i = 0; i < count; i++) {
+    if (!h->e[i].empty && (min == 0 || h->e[i].m00 < min)) min = h->e[i].m00;
+  }
+  if (na == 0 || min == 0)
+    ref_default(feat, dbl, flags, S_DLOGMIN, 0);
+  else
+    feat[S_DLOGMIN] = ref_log(ref_log2(na) - ref_log2(min), F_DLOG, &dbl[S_DLOGMIN]);
+
+  if (!prev) {
+    ref_default(feat, dbl, flags, S_DPEAK, 0);
+  } else {
+    feat[S_DPEAK] = (int32_t)m->peak - (int32_t)prev->peak;
+    dbl[S_DPEAK] = feat[S_DPEAK];
+  }
+
+  if (na == 0 || !prev_ok) {
+    ref_default(feat, dbl, flags, S_DCX, 0);
+    ref_default(feat, dbl, flags, S_DCY, 0);
+  } else {
+    hbd_u128 np = prev->m00;
+    hbd_s128 nx = (hbd_s128)(m->all.m10 * np) - (hbd_s128)((hbd_u128)prev->m10 * na);
+    hbd_s128 ny = (hbd_s128)(m->all.m01 * np) - (hbd_s128)((hbd_u128)prev->m01 * na);
+    feat[S_DCX] = ref_div(nx, na * np, F_CENT - tlog2, &dbl[S_DCX]);
+    feat[S_DCY] = ref_div(ny, na * np, F_CENT - tlog2, &dbl[S_DCY]);
+  }
+
+  if (nb == 0) {
+    ref_default(feat, dbl, flags, S_OFFX_B, 0);
+    ref_default(feat, dbl, flags, S_OFFY_B, 0);
+  } else {
+    hbd_s128 nx = (hbd_s128)(m->bright.m10 * na) - (hbd_s128)(m->all.m10 * nb);
+    hbd_s128 ny = (hbd_s128)(m->bright.m01 * na) - (hbd_s128)(m->all.m01 * nb);
+    feat[S_OFFX_B] = ref_div(nx, na * nb, F_CENT - tlog2, &dbl[S_OFFX_B]);
+    feat[S_OFFY_B] = ref_div(ny, na * nb, F_CENT - tlog2, &dbl[S_OFFY_B]);
+  }
+}
+
+/* LOG2 TIES
+   The table-format model of hbd_log2 (checked bit for bit in the log2 unit
+   test) finds moments whose unrounded log2 value lies exactly halfway
+   between two feature values. There the feature must round to even. */
+#define TIES 8
+#define TIE_TRIES (1l << 24)
+
+enum { G_LOG, G_FRAC, G_DLOG, GROUPS };
+
+static log2_model_t lmodel;
+static long table_words;
+static uint64_t tie_flux[TIES], tie_pair_v[TIES], tie_pair_s[TIES], tie_prev[TIES], tie_cur[TIES];
+static int tie_found[GROUPS];
+static long tie_checked[GROUPS], tie_up[GROUPS], tie_failed;
+
+void feat_log2_format(int mant_f, int seg_w, int sq_w, int sum_f, int c1_f, int c2_f, int frac_w) {
+  log2_model_format(&lmodel, mant_f, seg_w, sq_w, sum_f, c1_f, c2_f, frac_w);
+}
+
+void feat_log2_table(int index, uint64_t c0, uint64_t c1, uint64_t c2) {
+  lmodel.c0[index] = c0;
+  lmodel.c1[index] = c1;
+  lmodel.c2[index] = c2;
+  table_words++;
+}
+
+static int64_t model_log(uint64_t n) { return (int64_t)log2_model(&lmodel, n); }
+
+/* 1 when v, with lmodel.frac_w fraction bits, is a tie at frac; *up tells
+   whether round to even goes up */
+static int is_tie(int64_t v, int frac, int *up) {
+  int drop = lmodel.frac_w - frac;
+  int64_t rest = v & ((INT64_C(1) << drop) - 1);
+  *up = (int)((v >> drop) & 1);
+  return rest == (INT64_C(1) << (drop - 1));
+}
+
+/* Ties at T = 64, half rounding up and half down. */
+void feat_tie_search(void) {
+  uint64_t full = (1u << pixel_w) - 1u;
+  uint64_t n_max = 4096 * full;
+  int64_t area = (int64_t)12 << lmodel.frac_w;
+  int up;
+
+  for (long k = 0; k < TIE_TRIES && tie_found[G_LOG] < TIES; k++) {
+    uint64_t n = 1 + rnd64() % n_max;
+    if (is_tie(model_log(n) - area, 18, &up) && up == (tie_found[G_LOG] & 1)) tie_flux[tie_found[G_LOG]++] = n;
+  }
+  for (long k = 0; k < TIE_TRIES && tie_found[G_FRAC] < TIES; k++) {
+    uint64_t v = 64 + rnd64() % (full - 63);
+    uint64_t rest = 1 + rnd64() % (4095 * (v - 1));
+    if (is_tie(model_log(v) - model_log(v + rest), 18, &up) && up == (tie_found[G_FRAC] & 1)) {
+      tie_pair_v[tie_found[G_FRAC]] = v;
+      tie_pair_s[tie_found[G_FRAC]++] = rest;
+    }
+  }
+  for (long k = 0; k < TIE_TRIES && tie_found[G_DLOG] < TIES; k++) {
+    uint64_t prev = 4096 + rnd64() % (1u << 20);
+    uint64_t cur = prev / 4 + rnd64() % (4 * prev);
+    if (cur == 0 || cur > n_max) continue;
+    if (is_tie(model_log(cur) - model_log(prev), 20, &up) && up == (tie_found[G_DLOG] & 1)) {
+      tie_prev[tie_found[G_DLOG]] = prev;
+      tie_cur[tie_found[G_DLOG]++] = cur;
+    }
+  }
+}
+
+int feat_tie_count(int group) { return tie_found[group]; }
+
+/* Level of a tie tile: the sum for K_SUM tiles, the list index for K_PAIR. */
+long long feat_tie_level(int group, int i, int second) {
+  if (group == G_LOG) return (long long)tie_flux[i];
+  if (group == G_FRAC) return i;
+  return (long long)(second ? tie_cur[i] : tie_prev[i]);
+}
+
+static int32_t tie_round(int64_t v, int frac) {
+  int drop = lmodel.frac_w - frac;
+  int64_t q = v >> drop;
+  if (q & 1) q++;
+  return clamp24(q);
+}
+
+/* Where the unrounded value of a log2 feature is an exact tie, the expected
+   value is its even neighbour instead of the rounding of the exact log2. */
+static void tie_expect(expect_t *e, const hbd_ref_hist_t *h) {
+  uint64_t na = (uint64_t)e->m.all.m00, nb = (uint64_t)e->m.bright.m00, min = 0;
+  int64_t area = (int64_t)(2 * frame_tlog2) << lmodel.frac_w;
+  int64_t value[FEATURES];
+  int frac[FEATURES] = {0}, group[FEATURES] = {0};
+  int up;
+
+  e->ties = 0;
+  if (na) {
+    value[S_LOGFLUX] = model_log(na) - area;
+    frac[S_LOGFLUX] = F_LOG;
+    group[S_LOGFLUX] = G_LOG;
+  }
+  if (nb) {
+    value[S_BRIGHT + S_LOGFLUX] = model_log(nb) - area;
+    frac[S_BRIGHT + S_LOGFLUX] = F_LOG;
+    group[S_BRIGHT + S_LOGFLUX] = G_LOG;
+    value[S_FRAC_B] = model_log(nb) - model_log(na);
+    frac[S_FRAC_B] = F_LOG;
+    group[S_FRAC_B] = G_FRAC;
+  }
+  if (h && h->count && !((e->flags >> S_DLOGFLUX) & 1u)) {
+    value[S_DLOGFLUX] = model_log(na) - model_log(h->e[0].m00);
+    frac[S_DLOGFLUX] = F_DLOG;
+    group[S_DLOGFLUX] = G_DLOG;
+  }
+  for (int i = 0; h && i < h->count; i++) {
+    if (!h->e[i].empty && (min == 0 || h->e[i].m00 < min)) min = h->e[i].m00;
+  }
+  if (min && !((e->flags >> S_DLOGMIN) & 1u)) {
+    value[S_DLOGMIN] = model_log(na) - model_log(min);
+    frac[S_DLOGMIN] = F_DLOG;
+    group[S_DLOGMIN] = G_DLOG;
+  }
+
+  for (int s = 0; s < FEATURES; s++) {
+    if (!frac[s] || ((e->flags >> s) & 1u) || !is_tie(value[s], frac[s], &up)) continue;
+    e->feat[s] = tie_round(value[s], frac[s]);
+    e->ties |= 1u << s;
+    tie_checked[group[s]]++;
+    tie_up[group[s]] += up;
+  }
 }
 
 /* PIXEL TILES */
@@ -150,6 +438,35 @@ static void gen_tile(int kind, int level, uint16_t *ped, uint16_t *sat, uint16_t
       *ped = (uint16_t)rnd_below(4);
       for (size_t i = 0; i < n; i++) pix[i] = (uint16_t)rnd64();
       break;
+    case K_SUM:
+    case K_PAIR: {
+      /* K_SUM spreads the level over every pixel, all of them bright when
+         none is zero, so that LOGFLUX_B takes the same tie. K_PAIR puts the
+         pair's bright value on one pixel and spreads the rest, at or below
+         the threshold, over the others. */
+      size_t at = rnd_below((uint32_t)n);
+      size_t spread = (kind == K_SUM) ? n : n - 1;
+      uint64_t sum = (kind == K_SUM) ? (uint64_t)level : tie_pair_s[level];
+      uint64_t base = sum / spread, extra = sum % spread;
+      size_t k = 0;
+      *ped = 0;
+      *sat = (uint16_t)full;
+      if (kind == K_SUM) *thr = base ? 0 : (uint16_t)full;
+      else *thr = (uint16_t)(tie_pair_v[level] - 1);
+      for (size_t i = 0; i < n; i++) {
+        if (kind == K_PAIR && i == at) {
+          pix[i] = (uint16_t)tie_pair_v[level];
+        } else {
+          pix[i] = (uint16_t)(base + (k < extra ? 1 : 0));
+          k++;
+        }
+      }
+      break;
+    }
+    case K_FAINT_B:
+      *ped = 0;
+      for (size_t i = 0; i < n; i++) pix[i] = (uint16_t)full;
+      break;
     case K_SCALED:
       *ped = 0;
       *thr = (uint16_t)full;
@@ -199,6 +516,19 @@ void feat_tile(int tile, int kind, int level) {
   hbd_ref_tile_moments(pix, (size_t)1 << frame_tlog2, frame_tlog2, pixel_w, ped, sat, thr, &last_m);
   kind_count[kind]++;
 
+  /* No pixel tile gives these moments, because a bright pixel is never
+     fainter than the others. They drive FRAC_B below -32 in large tiles,
+     where it saturates. */
+  if (kind == K_FAINT_B) {
+    uint32_t u = rnd_below(1u << frame_tlog2), v = rnd_below(1u << frame_tlog2);
+    last_m.bright.m00 = 1;
+    last_m.bright.m10 = u;
+    last_m.bright.m01 = v;
+    last_m.bright.m20 = (hbd_u128)u * u;
+    last_m.bright.m11 = (hbd_u128)u * v;
+    last_m.bright.m02 = (hbd_u128)v * v;
+  }
+
   if (q_count == QUEUE_MAX) {
     printf("failure: expected-tile queue overflow\n");
     checks_failed++;
@@ -208,8 +538,8 @@ void feat_tile(int tile, int kind, int level) {
   q_count++;
   e->tile = tile;
   e->m = last_m;
-  hbd_ref_features(&last_m, frame_flagged ? NULL : &hist[tile], frame_tlog2, e->feat, &e->flags,
-                   e->dbl);
+  ref_features(&last_m, frame_flagged ? NULL : &hist[tile], frame_tlog2, e->feat, &e->flags, e->dbl);
+  tie_expect(e, frame_flagged ? NULL : &hist[tile]);
 
   if (frame_flagged || hist[tile].count == 0) {
     no_hist_tiles++;
@@ -300,12 +630,25 @@ int feat_check(int tile, const svBitVecVal *data) {
   for (int s = 0; s < FEATURES; s++) {
     int flagged = (e->flags >> s) & 1u;
     if ((got_flags >> s) & 1u) flag_count[s]++;
+    if (!flagged && e->feat[s] == FEAT_MIN) sat_low[s]++;
+    if (!flagged && e->feat[s] == FEAT_MAX) sat_high[s]++;
     if (is_log_slot(s) && !flagged) {
       int32_t d = got[s] - e->feat[s];
       log_features++;
-      if (d == 0) log_exact++;
-      else if (d == 1 || d == -1) log_off1++;
-      else ok = 0;
+      if ((e->ties >> s) & 1u) {
+        if (d != 0) {
+          ok = 0;
+          tie_failed++;
+        } else {
+          log_exact++;
+        }
+      } else if (d == 0) {
+        log_exact++;
+      } else if (d == 1 || d == -1) {
+        log_off1++;
+      } else {
+        ok = 0;
+      }
     } else {
       if (got[s] != e->feat[s]) ok = 0;
       if (is_div_slot(s) && !flagged) {
@@ -330,6 +673,15 @@ int feat_check(int tile, const svBitVecVal *data) {
 }
 
 int feat_pending(void) { return q_count; }
+
+static int ilog2(int x) {
+  int n = 0;
+  while (x > 1) {
+    x >>= 1;
+    n++;
+  }
+  return n;
+}
 
 void tb_fail(const char *what) {
   checks_failed++;
@@ -362,6 +714,35 @@ void tb_finish(int latency, int checker_failures, int checker_reported) {
   if (log_features == 0 || share < 99.9) {
     checks_failed++;
     printf("failure: fewer than 99.9 %% of log2 features are exact\n");
+  } else {
+    checks_passed++;
+  }
+  /* ties of every kind, rounding both ways */
+  printf("log2 ties: F = 18 %ld (%ld up), FRAC_B %ld (%ld up), F = 20 %ld (%ld up), %ld not to even, "
+         "%ld table words\n",
+         tie_checked[G_LOG], tie_up[G_LOG], tie_checked[G_FRAC], tie_up[G_FRAC], tie_checked[G_DLOG],
+         tie_up[G_DLOG], tie_failed, table_words);
+  for (int g = 0; g < GROUPS; g++) {
+    if (tie_checked[g] < TIES || tie_up[g] == 0 || tie_up[g] == tie_checked[g]) {
+      checks_failed++;
+      printf("failure: too few log2 ties of group %d\n", g);
+    } else {
+      checks_passed++;
+    }
+  }
+  if (table_words != lmodel.segments) {
+    checks_failed++;
+    printf("failure: %ld log2 table words loaded\n", table_words);
+  }
+
+  /* the stated clamps must have been reached */
+  printf("saturated: FRAC_B %ld low, DLOGFLUX %ld low %ld high, DLOGMIN %ld low %ld high\n",
+         sat_low[S_FRAC_B], sat_low[S_DLOGFLUX], sat_high[S_DLOGFLUX], sat_low[S_DLOGMIN],
+         sat_high[S_DLOGMIN]);
+  if (!sat_low[S_DLOGFLUX] || !sat_high[S_DLOGFLUX] || !sat_low[S_DLOGMIN] || !sat_high[S_DLOGMIN] ||
+      (2 * ilog2(tile_max) + pixel_w > 32 && !sat_low[S_FRAC_B])) {
+    checks_failed++;
+    printf("failure: a feature clamp was never reached\n");
   } else {
     checks_passed++;
   }
