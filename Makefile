@@ -13,7 +13,7 @@ UNIT_TESTS := wrappers mul_wide div log2 moments features lane ensemble trigger 
 TOP_TESTS  := model stimulus top_small top_default top_middle top_large
 TESTS      := $(UNIT_TESTS) $(TOP_TESTS)
 
-.PHONY: ci lint elab test formal coverage mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix test-,$(TESTS))
+.PHONY: ci lint elab test formal coverage mutants accuracy clean $(addprefix lint-,$(BUILDS)) $(addprefix test-,$(TESTS))
 
 # CI
 # Every part runs to its end and leaves a log in build/logs, then one summary
@@ -67,6 +67,10 @@ formal:
 # COVERAGE (fails below 90 % of lines or branches, or on a cover point not hit)
 coverage:
 	bash dv/coverage/run.sh
+
+# DECISION ACCURACY (default build, outside CI)
+accuracy:
+	bash dv/accuracy/run.sh
 
 # MUTANTS (deliberate test bugs on copies)
 mutants:
