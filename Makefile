@@ -10,7 +10,8 @@ YOSYS     ?= yosys
 
 # Unit and top-level tests, each a script that ends with "N passed, M failed"
 UNIT_TESTS := wrappers mul_wide div log2 moments features lane ensemble trigger trigger_env model_store regs recorder
-TOP_TESTS  := model stimulus top_small top_default top_middle top_large
+TOP_TESTS  := model stimulus top_small top_default
+TOP_TESTS  += top_middle top_large
 TESTS      := $(UNIT_TESTS) $(TOP_TESTS)
 
 .PHONY: ci lint elab test formal coverage mutants accuracy clean $(addprefix lint-,$(BUILDS)) $(addprefix test-,$(TESTS))
