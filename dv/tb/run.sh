@@ -1,5 +1,5 @@
 #!/bin/bash
-# Usage: dv/tb/run.sh BUILD [TEST ...]   (BUILD is default, small, middle or large)
+# Usage: dv/tb/run.sh BUILD [TEST ... | --list]   (BUILD is default, small, middle or large)
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
@@ -14,6 +14,10 @@ records_hold"
 case $build in
   middle | large) ci_tests="main reset glitch rate records_hold" ;;
 esac
+if [ "${1:-}" = --list ]; then
+  echo "$ci_tests"
+  exit 0
+fi
 tests=${*:-$ci_tests}
 
 flist=rtl/build_$build.f
