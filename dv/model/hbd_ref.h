@@ -7,9 +7,10 @@
  * edge order, what the testbench drives: every APB write (hbd_ref_apb_write),
  * every transferred pixel beat (hbd_ref_beat) and every byte it places in
  * system memory (hbd_ref_mem_write, hbd_ref_mem_error). When several happen
- * at one edge, feed the APB write before the beat. Report the two events the
- * model cannot time itself: the end of a load (hbd_ref_load_done) and the end
- * of an injection (hbd_ref_inject_done). Take expected results with
+ * at one edge, feed the APB write before the beat. Report the events the
+ * model cannot time itself: the end of a load (hbd_ref_load_done), the end
+ * of an injection (hbd_ref_inject_done) and a full pass of the scrubber
+ * (hbd_ref_scrub_sweep). Take expected results with
  * hbd_ref_pop_decision, hbd_ref_pop_trigger and hbd_ref_rec_write (once per
  * write response seen on the AXI write port), and register values with
  * hbd_ref_reg_expect. Bits the model cannot predict come with a zero mask.
@@ -154,6 +155,10 @@ void hbd_ref_mem_write(hbd_ref_t *r, uint32_t addr, const uint8_t *data, uint32_
 void hbd_ref_mem_error(hbd_ref_t *r, uint32_t addr, uint32_t len, int error);
 void hbd_ref_load_done(hbd_ref_t *r, uint64_t cycle);
 void hbd_ref_inject_done(hbd_ref_t *r, uint64_t cycle);
+/* The scrubber has visited every word of every bank it walks since the
+   last planted fault, with no lane or loader access in the way: each fault
+   in a READY, LIVE or RETIRING bank is found once. */
+void hbd_ref_scrub_sweep(hbd_ref_t *r, uint64_t cycle);
 
 /* Move the model's time to cycle with no stimulus: records whose nominal
    making time has passed are made. Call before hbd_ref_reg_expect. */

@@ -183,6 +183,7 @@ static uint64_t ts_at(const hbd_ref_t *r, uint64_t cycle) {
 
 /* MODEL STORE */
 static void start_load(hbd_ref_t *r);
+static void scrub_uncertain(hbd_ref_t *r);
 
 static void retire_check(hbd_ref_t *r) {
   for (int b = 0; b < 2; b++) {
@@ -229,9 +230,9 @@ static void load_command(hbd_ref_t *r) {
   if (r->load_armed) {
     uint64_t a = 1ull << (r->ecc_inj & 63u);
     uint64_t b = (r->ecc_inj >> HBD_ECC_INJ_DOUBLE) & 1u ? 1ull << ((r->ecc_inj >> 8) & 63u) : 0;
-    /* Both flips are applied as one XOR, so equal bits cancel and a bit
-       above 38 flips nothing. The specification does not say. */
-    uint64_t flip = (a ^ b) & ((1ull << 39) - 1u);
+    /* The fault flips the set of named bits, so BIT_B equal to BIT_A makes a
+       single-bit error, and a bit above 38 flips nothing. */
+    uint64_t flip = (a | b) & ((1ull << 39) - 1u);
 
     r->load_fault_word = r->ecc_inj_word & 0xFFFFFFu;
     r->load_fault_bits = __builtin_popcountll(flip);
@@ -268,6 +269,8 @@ static void start_load(hbd_ref_t *r) {
 
   img = mem_copy(r, r->model_addr, size);
   causes = hbd_ref_image_causes(img, size, r->trees, r->depth);
+  for (size_t i = size - 12; i < size; i++)
+    if (img[i]) causes |= 1 << 5;
   if (ref_mem_err(r, r->model_addr, 64)) {
     r->load_cause = 6;
   } else {
@@ -318,6 +321,7 @@ void hbd_ref_load_done(hbd_ref_t *r, uint64_t cycle) {
     }
     ref_count(r, K_LOADS_OK);
     ref_irq(r, HBD_IRQ_LOAD_DONE);
+    scrub_uncertain(r);
   } else {
     b->state = BANK_EMPTY_S;
     hbd_ref_ens_release(&b->ens);
@@ -330,6 +334,64 @@ void hbd_ref_load_done(hbd_ref_t *r, uint64_t cycle) {
     ref_irq(r, HBD_IRQ_LOAD_ERR);
   }
   r->load_armed = 0;
+}
+
+/* SCRUBBER */
+static int scrubbed(const bank_t *b) {
+  return b->state == BANK_READY_S || b->state == BANK_LIVE_S || b->state == BANK_RETIRING_S;
+}
+
+static int ready_lost(const bank_t *b) {
+  if (b->state != BANK_READY_S) return 0;
+  for (int f = 0; f < b->faults; f++)
+    if (b->fault[f].bits >= 2) return 1;
+  return 0;
+}
+
+/* The model cannot time the scrubber, so while it runs over a planted fault
+   the ECC counters, their interrupts, the corrupt bits and a READY bank that
+   the fault would empty are left open until hbd_ref_scrub_sweep. */
+static void scrub_uncertain(hbd_ref_t *r) {
+  if (!r->scrub_int) return;
+  for (int b = 0; b < 2; b++)
+    if (scrubbed(&r->bank[b]) && r->bank[b].faults) r->ecc_uncertain = 1;
+}
+
+void hbd_ref_scrub_sweep(hbd_ref_t *r, uint64_t cycle) {
+  int open = 0;
+
+  hbd_ref_advance(r, cycle);
+  if (!r->scrub_int) {
+    ref_warn(r, "scrub sweep with the scrubber off");
+    return;
+  }
+  for (int i = 0; i < 2; i++) {
+    bank_t *b = &r->bank[i];
+    int kept = 0;
+
+    if (!scrubbed(b)) continue;
+    for (int f = 0; f < b->faults; f++) {
+      if (b->fault[f].bits < 2) {
+        ref_count(r, K_ECC_CORR);
+        ref_irq(r, HBD_IRQ_ECC_CORR);
+        continue;
+      }
+      ref_count(r, K_ECC_UNCORR);
+      ref_irq(r, HBD_IRQ_ECC_UNCORR);
+      b->corrupt = 1;
+      b->fault[kept++] = b->fault[f];
+    }
+    b->faults = kept;
+    if (kept && b->state == BANK_READY_S) {
+      b->state = BANK_EMPTY_S;
+      b->faults = 0;
+      ref_irq(r, HBD_IRQ_BANK_LOST);
+    } else if (kept) {
+      /* found again on every pass, so the count stays open */
+      open = 1;
+    }
+  }
+  r->ecc_uncertain = open;
 }
 
 /* SET VALIDITY */
@@ -440,8 +502,8 @@ static void run_injection(hbd_ref_t *r, uint64_t cycle) {
     for (uint32_t j = 0; j < r->inj_req_tiles; j++, addr += 128) {
       tile_t *t = &tiles[j];
 
-      /* Vectors wholly read before the erroring beat are taken as scored.
-         With read-ahead the block may see the error earlier. */
+      /* A read error aborts at its beat. Vectors wholly read before it are
+         scored, and the frame ends discarded. */
       if (ref_mem_err(r, addr, 128)) {
         aborted = 1;
         break;
@@ -467,10 +529,7 @@ static void run_injection(hbd_ref_t *r, uint64_t cycle) {
     }
     free(tiles);
   }
-  if (aborted)
-    r->irq_unknown |= 1u << HBD_IRQ_INJ_DONE;   /* an abort may or may not count as an end */
-  else
-    ref_irq(r, HBD_IRQ_INJ_DONE);
+  ref_irq(r, HBD_IRQ_INJ_DONE);
 }
 
 void hbd_ref_inject_done(hbd_ref_t *r, uint64_t cycle) {
@@ -707,7 +766,7 @@ enum { A_RW, A_RO, A_W };
 static int reg_access(uint32_t a) {
   switch (a) {
     case 0x000: case 0x004: case 0x008: case 0x014: case 0x020: case 0x024: case 0x028:
-    case 0x02C: case 0x030: case 0x0B8: case 0x0D8: case 0x0DC: case 0x248:
+    case 0x02C: case 0x030: case 0x0B8: case 0x0D8: case 0x0DC: case 0x248: case 0x24C:
       return A_RO;
     case 0x010:
       return A_W;
@@ -779,7 +838,6 @@ int hbd_ref_apb_write(hbd_ref_t *r, uint64_t cycle, uint32_t addr, uint32_t data
   }
   if (a == 0x018) {
     r->irq_status &= ~(data & bytes);
-    r->irq_unknown &= ~(data & bytes);
     return 0;
   }
   if (a >= 0x040 && a <= 0x080) {
@@ -787,7 +845,7 @@ int hbd_ref_apb_write(hbd_ref_t *r, uint64_t cycle, uint32_t addr, uint32_t data
     field = set_field[(a - 0x040) / 4];
   } else {
     switch (a) {
-      case 0x01C: reg = &r->irq_enable; field = (1u << HBD_IRQ_W) - 1u; break;
+      case 0x01C: reg = &r->irq_enable; field = (1u << REF_IRQ_BITS) - 1u; break;
       case 0x090: reg = &r->model_addr; field = 0xFFFFFFF0u; break;
       case 0x094: reg = &r->model_len; break;
       case 0x098: reg = &r->scrub_int; field = 0xFFFFFFu; break;
@@ -810,7 +868,7 @@ int hbd_ref_apb_write(hbd_ref_t *r, uint64_t cycle, uint32_t addr, uint32_t data
     r->ring_wr = 0;
     r->ring_rd = 0;
   }
-  if (a == 0x098 && r->scrub_int) r->ecc_uncertain = 1;
+  if (a == 0x098) scrub_uncertain(r);
   return 0;
 }
 
@@ -850,11 +908,12 @@ int hbd_ref_reg_expect(const hbd_ref_t *r, uint32_t addr, uint32_t *value, uint3
             (uint32_t)r->bank[0].corrupt << 16 | (uint32_t)r->bank[1].corrupt << 17;
         if (r->ing == ING_DROP) m &= ~(1u << 5);
         if (r->ecc_uncertain) m &= ~(3u << 16);
+        for (int b = 0; b < 2; b++)
+          if (r->ecc_uncertain && ready_lost(&r->bank[b])) m &= ~(7u << (HBD_STAT_BANK0_LSB + 4 * b));
         break;
       case 0x018:
         v = r->irq_status;
-        m &= ~r->irq_unknown;
-        if (r->ecc_uncertain) m &= ~(3u << HBD_IRQ_ECC_CORR);
+        if (r->ecc_uncertain) m &= ~(3u << HBD_IRQ_ECC_CORR | 1u << HBD_IRQ_BANK_LOST);
         break;
       case 0x01C: v = r->irq_enable; break;
       case 0x020: v = r->load_status; m = r->load_status_mask | ~0x1FFu; break;
@@ -862,8 +921,8 @@ int hbd_ref_reg_expect(const hbd_ref_t *r, uint32_t addr, uint32_t *value, uint3
       case 0x028: v = r->frame_num; break;
       case 0x02C: case 0x030: {
         const bank_t *b = &r->bank[(a - 0x02C) / 4];
-        v = b->has_model ? b->ens.model_id : 0;
-        if (b->state < BANK_READY_S) m = 0;
+        v = b->has_model && b->state >= BANK_READY_S ? b->ens.model_id : 0;
+        if (r->ecc_uncertain && ready_lost(b)) m = 0;
         break;
       }
       case 0x090: v = r->model_addr; break;
@@ -882,6 +941,7 @@ int hbd_ref_reg_expect(const hbd_ref_t *r, uint32_t addr, uint32_t *value, uint3
       case 0x0D4: v = r->ts_load_hi; break;
       case 0x0D8: case 0x0DC: m = 0; break;
       case 0x248: v = (uint32_t)r->inflight; break;
+      case 0x24C: v = 0; break;
       default: break;
     }
   }

@@ -104,9 +104,7 @@ void ref_frame_record(hbd_ref_t *r, const ctx_t *c, const tile_t *t, int win,
 
   e->w[0] = REC_FRAME | flags << 8 | (uint32_t)win << 16 | (uint32_t)d->cls << 24;
   rec_body(e, &t[win], d->uncertain);
-  e->w[7] = d->phist;
-  /* The specification keeps the last n entries and leaves the bits above n open */
-  e->m[7] = nmask;
+  e->w[7] = d->phist & nmask;
   if (d->uncertain & U_SCORE) {
     e->m[0] &= ~(0x3Fu << 16 | 3u << 24);
     e->m[6] = 0;

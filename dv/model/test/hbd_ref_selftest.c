@@ -1,6 +1,13 @@
 #include "../hbd_ref.h"
 #include "../../../sw/hbd_regs.h"
 
+#ifndef HBD_REG_CNT_TRIG_LATE
+#define HBD_REG_CNT_TRIG_LATE 0x24Cu
+#endif
+#ifndef HBD_IRQ_BANK_LOST
+#define HBD_IRQ_BANK_LOST 15
+#endif
+
 #include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -405,7 +412,7 @@ static void test_block(void) {
   CHECK_EQ(w[5], 1);
   CHECK_EQ(w[6], 0);
   CHECK_EQ(w[7], 1);
-  CHECK_EQ(mask[28], 0x07);        /* bits above n are open */
+  CHECK_EQ(mask[28], 0xFF);        /* bits above n read as zero */
   CHECK(w[8] == 120 && w[9] == (uint32_t)-50 && w[10] == 0 && w[11] == 15, "scores");
   CHECK_EQ(w[16 + 16], 250);
   CHECK_EQ(w[16 + 3], 0xFFFFFFFEu);
@@ -940,6 +947,86 @@ static void test_load_order(void) {
   hbd_ref_free(r);
 }
 
+/* MODEL STORE RULES */
+static void load_now(hbd_ref_t *r, uint32_t addr, const uint8_t *img, size_t size) {
+  hbd_ref_mem_write(r, addr, img, (uint32_t)size);
+  apb(r, HBD_REG_MODEL_ADDR, addr);
+  apb(r, HBD_REG_MODEL_LEN, (uint32_t)size);
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_LOAD));
+  hbd_ref_load_done(r, cyc += 100);
+}
+
+static uint32_t reg_mask(hbd_ref_t *r, uint32_t addr) {
+  uint32_t v, m;
+  hbd_ref_advance(r, cyc + 1);
+  hbd_ref_reg_expect(r, addr, &v, &m);
+  return m;
+}
+
+static void test_store_rules(void) {
+  hbd_ref_t *r = hbd_ref_new(16, 512, 4, TREES, DEPTH);
+  static uint8_t img[4096];
+  size_t size = build_image(img);
+  int32_t v[32] = {0};
+
+  cyc = 0;
+  vector(r, 0x20000, v);
+  apb(r, HBD_REG_INJ_ADDR, 0x20000);
+  apb(r, HBD_REG_INJ_FRAMES, 1);
+  apb(r, HBD_REG_INJ_TILES, 1);
+
+  /* a bit above the CRC in the last beat */
+  img[size - 5] = 1;
+  load_now(r, 0x10000, img, size);
+  CHECK_EQ(reg(r, HBD_REG_LOAD_STATUS), 5);
+  CHECK_EQ(reg(r, HBD_REG_MODEL_ID0), 0);
+  img[size - 5] = 0;
+
+  /* MODEL_ID reads 0 once a retired bank is empty */
+  load_now(r, 0x10000, img, size);
+  CHECK_EQ(reg(r, HBD_REG_MODEL_ID0), MODEL_ID);
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_SWAP) | HBD_BIT(HBD_CTRL_INJECT));
+  hbd_ref_inject_done(r, cyc += 10);
+  load_now(r, 0x10000, img, size);
+  CHECK_EQ(reg(r, HBD_REG_MODEL_ID1), MODEL_ID);
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_SWAP) | HBD_BIT(HBD_CTRL_INJECT));
+  hbd_ref_inject_done(r, cyc += 10);
+  CHECK_EQ((reg(r, HBD_REG_STATUS) >> 8) & 0x77, 0x30);
+  CHECK_EQ(reg(r, HBD_REG_MODEL_ID0), 0);
+
+  /* BIT_B equal to BIT_A: one flip, corrected by the scrubber */
+  apb(r, HBD_REG_ECC_INJ, 4u | 4u << 8 | HBD_BIT(HBD_ECC_INJ_ARM) | HBD_BIT(HBD_ECC_INJ_DOUBLE));
+  load_now(r, 0x10000, img, size);
+  apb(r, HBD_REG_SCRUB_INT, 3);
+  CHECK_EQ(reg_mask(r, HBD_REG_CNT_ECC_CORR), 0);
+  hbd_ref_scrub_sweep(r, cyc += 1000);
+  CHECK_EQ(reg_mask(r, HBD_REG_CNT_ECC_CORR), 0xFFFFFFFFu);
+  CHECK_EQ(reg(r, HBD_REG_CNT_ECC_CORR), 1);
+  CHECK_EQ(reg(r, HBD_REG_CNT_ECC_UNCORR), 0);
+  CHECK_EQ((reg(r, HBD_REG_STATUS) >> 8) & 7, 2);
+
+  /* a double-bit fault found in a READY bank empties it, and a swap waits */
+  apb(r, HBD_REG_SCRUB_INT, 0);
+  apb(r, HBD_REG_ECC_INJ, 4u | 9u << 8 | HBD_BIT(HBD_ECC_INJ_ARM) | HBD_BIT(HBD_ECC_INJ_DOUBLE));
+  load_now(r, 0x10000, img, size);
+  apb(r, HBD_REG_SCRUB_INT, 3);
+  CHECK_EQ(reg_mask(r, HBD_REG_STATUS) & 0x37700u, 0x07000u);   /* bank 0 and the corrupt bits open */
+  hbd_ref_scrub_sweep(r, cyc += 1000);
+  CHECK_EQ(reg(r, HBD_REG_STATUS) & 0x37700u, 0x13000u);
+  CHECK_EQ(reg(r, HBD_REG_IRQ_STATUS) >> HBD_IRQ_BANK_LOST & 1, 1);
+  CHECK_EQ(reg(r, HBD_REG_CNT_ECC_UNCORR), 1);
+  CHECK_EQ(reg(r, HBD_REG_MODEL_ID0), 0);
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_SWAP) | HBD_BIT(HBD_CTRL_INJECT));
+  CHECK_EQ(reg(r, HBD_REG_STATUS) & 0x37702u, 0x13002u);
+  hbd_ref_inject_done(r, cyc += 10);
+  apb(r, HBD_REG_ECC_INJ, 0);
+  load_now(r, 0x10000, img, size);
+  CHECK_EQ(reg(r, HBD_REG_STATUS) & 0x37700u, 0x03200u);
+  CHECK_EQ(reg(r, HBD_REG_CNT_TRIG_LATE), 0);
+  CHECK_EQ(hbd_ref_warnings(r), 0);
+  hbd_ref_free(r);
+}
+
 int main(void) {
   test_moments();
   test_features();
@@ -949,6 +1036,7 @@ int main(void) {
   test_pixel();
   test_rules();
   test_load_order();
+  test_store_rules();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
