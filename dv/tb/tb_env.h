@@ -172,6 +172,13 @@ void report_figures(bool enforce);
 using TestFn = std::function<void()>;
 void register_test(const std::string &name, uint64_t budget, TestFn fn);
 
+void test_review_inject_discard();
+void test_review_no_model();
+void test_review_hist_pending();
+void test_review_inject_decision();
+void test_review_ready_corrupt();
+void test_review_store_rules();
+
 }  // namespace tb
 
 #endif
