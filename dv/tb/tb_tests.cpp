@@ -1137,6 +1137,12 @@ struct Registrar {
     register_test("store_blanking", 3000000, test_store_blanking);
     register_test("rate", 4000000, test_rate);
     register_test("full4k", 20000000, test_full4k);
+    register_test("review_inject_discard", 4000000, test_review_inject_discard);
+    register_test("review_no_model", 4000000, test_review_no_model);
+    register_test("review_hist_pending", 4000000, test_review_hist_pending);
+    register_test("review_inject_decision", 3000000, test_review_inject_decision);
+    register_test("review_ready_corrupt", 4000000, test_review_ready_corrupt);
+    register_test("review_store_rules", 3000000, test_review_store_rules);
   }
 } registrar;
 
