@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and who worked concrete cases through it. Each finding below is stated in the
 project's terms with its failing case, severity, fix and the test or run that
-covers it. A finding whose covering test has not landed is listed under
-Known issues in the README.
+covers it. Rows 12 to 16 came from a second reading of the requirements and
+the plan. A finding whose covering test has not landed, or still fails, is
+listed under Known issues in the README.
 
 .. list-table::
    :header-rows: 1
@@ -70,3 +71,28 @@ Known issues in the README.
      - low
      - History kept in one 576-word single-port RAM that is read eight times and written once in each 16-cycle interval, and tiled by the RAM wrapper onto register-file macros. Levels 0 and 1 on the small SRAM and register-file macros.
      - Not yet covered: ``make synth`` has not reported the full-design counts.
+   * - 12
+     - Injection is requested while a pixel frame is on line 3, and line 4 is short. No tile has completed, so the frame emits no token, and an injector that waits for the last pixel frame's end token never starts. Every later pixel frame is then dropped.
+     - high
+     - The injector starts when no pixel frame is open and every pixel frame that started has either released its bank without a token or had its end token leave the ensemble.
+     - Top-level test ``review_inject_discard`` (a short line and a missing line before the first tile, and a short line after the first band).
+   * - 13
+     - Frames scored before any bank is LIVE read a bank that is being loaded. Random power-up words give double-bit errors that set its sticky corrupt bit, so after a good load and a swap every decision is invalid.
+     - high
+     - A frame that started with no LIVE bank counts no ECC event and marks no bank corrupt. Its decision is invalid through the no-model flag.
+     - Top-level test ``review_no_model`` (pixels from power-up with random memory contents, two loads while bands complete, then a swap).
+   * - 14
+     - Frame 10 applies geometry B and frame 11 geometry C with one idle cycle between them. If frame 10's end clears the pending reset late, frame 11's request is lost and frame 12 compares against frame 10. A HIST_CLR during frame 10 is lost the same way.
+     - high
+     - The pending bit clears at a flagged frame's accepted last beat unless a new request arrived after that frame's start. The history unit applies the reset when that frame's end token reaches it.
+     - Top-level test ``review_hist_pending`` (applies on consecutive frames, a HIST_CLR ahead of and inside a flagged frame, one on a flagged frame's last beat).
+   * - 15
+     - A one-tile injected frame is decided while the last pixel frame's decision waits for edge e0 + L, and a trigger unit that keeps the latest decision drives the pin from the injected result.
+     - high
+     - The trigger unit takes only the first pixel decision for the frame it times and never an injected one.
+     - Top-level test ``review_inject_decision`` (one tile in the last band, injection requested on the last line, injected result opposite to the pixel result, both ways).
+   * - 16
+     - The scrubber finds a double-bit word in a READY bank, which stays READY, and the next swap makes it LIVE in place of a good bank.
+     - high
+     - An uncorrectable word in a READY bank returns it to EMPTY with ``IRQ_BANK_LOST`` and its corrupt bit set, resolved before a swap in the same cycle, so the swap stays pending.
+     - Top-level test ``review_ready_corrupt`` (a single-bit and then a double-bit fault in a READY bank under the scrubber, then a swap request).
