@@ -388,11 +388,22 @@ void test_review_inject_decision() {
   send_frame(frame(0), traffic());
   settle();
 
+  // The injected frame must be decided before the pixel frame's trigger
+  // time, or the test shows nothing. Its frame record's response bounds that.
+  uint64_t injected_written = 0;
+  on_record([&injected_written](const Record &r) {
+    if (r.okay && rec_type(r) == 2 && (rec_flags(r) & 1) && !injected_written) injected_written = r.edge;
+  });
+
   uint64_t before = triggers_expected();
   int p1 = send_frame(frame(1), back_to_back(1));
   write_set(c, &e, one, kNeverHit);
   wr_at(HBD_REG_CTRL, HBD_BIT(HBD_CTRL_APPLY) | HBD_BIT(HBD_CTRL_INJECT), p1, c.height - 1, 0, 0);
   wait_inject(400000);
+  uint64_t due = last_beat_edge(p1) + build.latency;
+  check(injected_written && injected_written < due,
+        "injected frame record written at edge %llu, not before the pixel trigger edge %llu",
+        (unsigned long long)injected_written, (unsigned long long)due);
   check(triggers_expected() == before + 1, "the triggering pixel frame was not expected to trigger");
 
   int p2 = send_frame(frame(2), back_to_back(1));
