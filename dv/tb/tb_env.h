@@ -178,6 +178,7 @@ void test_review_hist_pending();
 void test_review_inject_decision();
 void test_review_ready_corrupt();
 void test_review_store_rules();
+void test_review_inject_error();
 
 }  // namespace tb
 

@@ -1143,6 +1143,7 @@ struct Registrar {
     register_test("review_inject_decision", 3000000, test_review_inject_decision);
     register_test("review_ready_corrupt", 4000000, test_review_ready_corrupt);
     register_test("review_store_rules", 3000000, test_review_store_rules);
+    register_test("review_inject_error", 3000000, test_review_inject_error);
   }
 } registrar;
 

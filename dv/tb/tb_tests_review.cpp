@@ -533,4 +533,55 @@ void test_review_store_rules() {
   rd(HBD_REG_MODEL_ID1);
 }
 
+// INJECTION READ ERRORS
+// Three frames of four vectors, with an error on the last beat of a vector
+// in the middle frame, on the first beat of the first vector, on the last
+// beat of the last vector, and on two beats of one injection. A clean
+// injection then clears the error, and a second request while one runs is
+// refused and changes nothing. Pixel frames follow each injection.
+void test_review_inject_error() {
+  const Case &c = load_case(case_name("main256"));
+  int scenes = scene_frames(c);
+  auto frame = [&c, scenes](int i) { return c.frames[i % scenes]; };
+  const uint32_t vector = 128;
+  const uint32_t beat = 16;
+  bring_up();
+  start_case(c, c.ens[0], kImageA);
+  set_injection(c, 3, 4);
+  send_frame(frame(0), traffic());
+  settle();
+
+  auto inject_with_errors = [&](std::vector<uint32_t> bad, int pixel) {
+    for (uint32_t a : bad) mem_error(kInject + a, beat, true);
+    ctrl(HBD_CTRL_INJECT);
+    wait_inject(400000);
+    for (uint32_t a : bad) mem_error(kInject + a, beat, false);
+    uint32_t status = rd(HBD_REG_INJ_STATUS);
+    check(status >> HBD_INJ_ERR_BIT & 1, "INJ_STATUS 0x%08x after a read error, ERR expected", status);
+    rd(HBD_REG_IRQ_STATUS);
+    wr(HBD_REG_IRQ_STATUS, HBD_BIT(HBD_IRQ_INJ_ERR) | HBD_BIT(HBD_IRQ_INJ_DONE));
+    send_frame(frame(pixel), traffic());
+    settle();
+  };
+
+  inject_with_errors({6 * vector + 7 * beat}, 1);
+  inject_with_errors({0}, 2);
+  inject_with_errors({11 * vector + 7 * beat}, 3);
+  inject_with_errors({5 * vector, 9 * vector}, 4);
+
+  // a clean injection clears the error, and a second request while one runs
+  // is refused
+  ctrl(HBD_CTRL_INJECT);
+  wait_inject(400000);
+  send_frame(frame(5), traffic());
+  settle();
+  ctrl(HBD_CTRL_INJECT);
+  ctrl(HBD_CTRL_INJECT);
+  wait_inject(400000);
+  rd(HBD_REG_IRQ_STATUS);
+  send_frame(frame(6), traffic());
+  finish();
+  check(rd(HBD_REG_CNT_INJECTED) == 1 + 0 + 2 + 1 + 3 + 3, "injected frames decided");
+}
+
 }  // namespace tb
