@@ -179,6 +179,7 @@ void test_review_inject_decision();
 void test_review_ready_corrupt();
 void test_review_store_rules();
 void test_review_inject_error();
+void test_review_scrub_rate();
 
 }  // namespace tb
 

@@ -1144,6 +1144,7 @@ struct Registrar {
     register_test("review_ready_corrupt", 4000000, test_review_ready_corrupt);
     register_test("review_store_rules", 3000000, test_review_store_rules);
     register_test("review_inject_error", 3000000, test_review_inject_error);
+    register_test("review_scrub_rate", 3000000, test_review_scrub_rate);
   }
 } registrar;
 

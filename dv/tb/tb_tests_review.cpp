@@ -263,6 +263,7 @@ void test_review_no_model() {
   const int tile = 1 << case_value(c, "tile_log2");
   std::vector<int> tags;
   for (int j = 0; j < 6; j++) tags.push_back(send_frame(frame(j), back_to_back(1)));
+  for (int j = 6; j < 9; j++) tags.push_back(send_frame(frame(j), traffic()));
   bring_up();
   write_set(c, &c.ens[0]);
   ctrl(HBD_CTRL_APPLY);
@@ -281,11 +282,15 @@ void test_review_no_model() {
   wait_load();
   bus(BusConfig());
   rd(HBD_REG_CNT_ECC_UNCORR);
-  wait_started(tags[4]);
   write_set(c, &c.ens[1]);
   wr(HBD_REG_CTRL, HBD_BIT(HBD_CTRL_SWAP) | HBD_BIT(HBD_CTRL_APPLY));
-  wait_started(tags[5]);
-  uint32_t first_live = frame_number(tags[5]);
+  size_t next = 0;
+  while (next < tags.size() && frame_number(tags[next]) != 0) next++;
+  check(next + 2 <= tags.size(), "the second load ended too late to leave two frames after the swap");
+  if (next == tags.size()) next--;
+  wait_started(tags[next]);
+  uint32_t first_live = frame_number(tags[next]);
+  uint64_t live_frames = tags.size() - next;
 
   uint64_t valid_frames = 0;
   on_record([&valid_frames, first_live](const Record &r) {
@@ -294,10 +299,9 @@ void test_review_no_model() {
           r.w[1], rec_flags(r));
     valid_frames++;
   });
-  for (int j = 6; j < 9; j++) send_frame(frame(j), traffic());
   finish();
-  check(valid_frames == 4, "%llu valid frame records after the swap, 4 expected",
-        (unsigned long long)valid_frames);
+  check(valid_frames == live_frames, "%llu valid frame records after the swap, %llu expected",
+        (unsigned long long)valid_frames, (unsigned long long)live_frames);
 }
 
 // HISTORY RESETS ON CONSECUTIVE FRAMES
@@ -582,6 +586,48 @@ void test_review_inject_error() {
   send_frame(frame(6), traffic());
   finish();
   check(rd(HBD_REG_CNT_INJECTED) == 1 + 0 + 2 + 1 + 3 + 3, "injected frames decided");
+}
+
+// SCRUB RATE
+// A single-bit fault in the READY bank, with no traffic and no load, must be
+// found within one pass over both banks at one word every SCRUB_INT cycles.
+// Measured at intervals 1 and 8, each on a fresh fault.
+void test_review_scrub_rate() {
+  const Case &c = load_case(case_name("main256"));
+  const uint64_t words = (uint64_t)build.trees * ((2ull << build.depth) - 1);
+  const uint64_t slack = 200;
+  bring_up();
+  start_case(c, c.ens[0], kImageA);
+  send_frame(c.frames[0], traffic());
+  settle();
+
+  for (uint32_t interval : {1u, 8u}) {
+    wr(HBD_REG_SCRUB_INT, 0);
+    rd(HBD_REG_CNT_ECC_CORR);
+    uint32_t base = rd_raw(HBD_REG_CNT_ECC_CORR);
+    wr(HBD_REG_ECC_INJ_WORD, (uint32_t)(words / 3));
+    wr(HBD_REG_ECC_INJ, 30u << HBD_ECC_INJ_A_LSB | HBD_BIT(HBD_ECC_INJ_ARM));
+    load(kImageB, c.ens[1].image);
+    wr(HBD_REG_SCRUB_INT, interval);
+    uint64_t start = last_access_edge();
+    uint64_t bound = 2 * words * interval + slack;
+    uint64_t found = 0;
+    while (!found && now() - start < 4 * bound) {
+      if (rd_raw(HBD_REG_CNT_ECC_CORR) != base) found = last_access_edge();
+      wait(16);
+    }
+    info("FIGURE scrubber at interval %u found the fault %llu cycles after it was enabled, bound %llu",
+         interval, (unsigned long long)(found ? found - start : 0), (unsigned long long)bound);
+    check(found && found - start <= bound,
+          "scrubber at interval %u: fault found after %llu cycles, one pass of both banks is %llu",
+          interval, (unsigned long long)(found ? found - start : 0), (unsigned long long)bound);
+    wait(4 * bound);
+    hbd_ref_scrub_sweep(model(), now());
+    rd(HBD_REG_CNT_ECC_CORR);
+    rd(HBD_REG_STATUS);
+  }
+  wr(HBD_REG_SCRUB_INT, 0);
+  finish();
 }
 
 }  // namespace tb
