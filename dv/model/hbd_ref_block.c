@@ -845,7 +845,7 @@ int hbd_ref_apb_write(hbd_ref_t *r, uint64_t cycle, uint32_t addr, uint32_t data
     field = set_field[(a - 0x040) / 4];
   } else {
     switch (a) {
-      case 0x01C: reg = &r->irq_enable; field = (1u << REF_IRQ_BITS) - 1u; break;
+      case 0x01C: reg = &r->irq_enable; field = (1u << HBD_IRQ_W) - 1u; break;
       case 0x090: reg = &r->model_addr; field = 0xFFFFFFF0u; break;
       case 0x094: reg = &r->model_len; break;
       case 0x098: reg = &r->scrub_int; field = 0xFFFFFFu; break;

@@ -4,21 +4,6 @@
 #include "hbd_ref.h"
 #include "../../sw/hbd_regs.h"
 
-/* LATE DECISIONS AND LOST BANKS */
-#ifndef HBD_REG_CNT_TRIG_LATE
-#define HBD_REG_CNT_TRIG_LATE 0x24Cu
-#endif
-#ifndef HBD_STAT_TRIG_LATE
-#define HBD_STAT_TRIG_LATE 18
-#endif
-#ifndef HBD_IRQ_TRIG_LATE
-#define HBD_IRQ_TRIG_LATE 14
-#endif
-#ifndef HBD_IRQ_BANK_LOST
-#define HBD_IRQ_BANK_LOST 15
-#endif
-#define REF_IRQ_BITS 16
-
 /* SHADOWED SET, indexed by (offset - 0x040) / 4 */
 enum {
   C_FRAME_W, C_FRAME_H, C_TILE_LOG2, C_GRID_X0, C_GRID_Y0, C_TILES_X, C_TILES_Y,

@@ -5,10 +5,6 @@
 
 #include "tb_env.h"
 
-#ifndef HBD_REG_CNT_TRIG_LATE
-#define HBD_REG_CNT_TRIG_LATE 0x24Cu
-#endif
-
 namespace tb {
 
 namespace {

@@ -1,13 +1,6 @@
 #include "../hbd_ref.h"
 #include "../../../sw/hbd_regs.h"
 
-#ifndef HBD_REG_CNT_TRIG_LATE
-#define HBD_REG_CNT_TRIG_LATE 0x24Cu
-#endif
-#ifndef HBD_IRQ_BANK_LOST
-#define HBD_IRQ_BANK_LOST 15
-#endif
-
 #include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
