@@ -582,28 +582,73 @@ Feature injection
 ``CTRL.INJECT`` replays ``INJ_FRAMES`` frames of ``INJ_TILES`` feature vectors
 from ``INJ_ADDR`` (16-byte aligned) in place of the feature engine. A vector is
 32 little-endian 32-bit words, feature i in word i as a sign-extended 24-bit
-value, and vectors follow each other with no gap, frame by frame. Bits 31:24
-of a word are ignored.
+value, and vectors follow each other with no gap, frame by frame, so frame j
+starts at ``INJ_ADDR + 128 * INJ_TILES * j``. Bits 31:24 of a word are
+ignored. An injected vector carries no default flags (``FFLAGS`` is 0).
+
+The request is accepted when no injection is active, ``INJ_FRAMES`` is not 0
+and ``INJ_TILES`` is 1 to 64. An accepted request sets ``STATUS.INJ_ACTIVE``
+and clears ``INJ_STATUS``. A refused request raises ``IRQ_INJ_ERR`` and
+changes nothing else, so a running injection continues and ``INJ_STATUS``
+keeps its value.
+
+We hand the pipeline over from pixel frames to injected frames as follows:
 
 - The pixel frame in progress when the request is written finishes normally.
   A pixel frame whose ``tuser`` beat is transferred at or after the edge of
   the request is dropped, and so is every pixel frame that starts until
   injection ends.
-- Injection starts once the last pixel frame's decision has been made.
-  Injected frames take a frame number, a timestamp, a bank (a pending swap is
-  taken) and the live set at their start, like pixel frames, and carry the
-  injected flag.
+- Injection starts once no pixel frame is open at the ingress and every
+  earlier pixel frame has left the pipeline. A frame that emitted tokens has
+  left when its frame end leaves the ensemble, after its decision and records
+  are made. A frame discarded before any of its tiles was scored emits no
+  token and has left as soon as it is discarded. A request during a frame
+  that a short line then discards before its first band is complete
+  therefore starts injection right after the discarding beat.
+  The first read burst at ``INJ_ADDR`` is never issued before this point.
+- Each injected frame takes a frame number, a timestamp, a bank (a pending
+  swap is taken) and the live set at its start, like a pixel frame. It carries
+  the injected flag, and its tile count is ``INJ_TILES`` whatever the live
+  geometry says. The frames follow each other in memory order.
 - The first injected frame and the first pixel frame after injection carry
   the clear-persistence flag.
 - Injected frames bypass history and never drive ``trigger_o``. Vectors are
   issued only when the record buffer has room for their records, so injected
   records are not dropped for buffer space (the ring can still be full).
-- A read error aborts the injection. The injected frame in progress ends as
-  discarded, so it gets no decision and no frame record (tile records already
-  made are still written). ``INJ_STATUS.ERR`` and ``IRQ_INJ_ERR`` follow, and
-  pixel frames resume as after a normal end.
-- ``CTRL.INJECT`` while injection is active, or with ``INJ_FRAMES`` = 0 or
-  ``INJ_TILES`` outside 1 to 64, is refused with ``IRQ_INJ_ERR``.
+- Injection ends when the last injected frame's end has left the ensemble,
+  after its decision and records are made. ``STATUS.INJ_ACTIVE`` then clears
+  and ``IRQ_INJ_DONE`` is raised. A pixel frame whose ``tuser`` beat is
+  transferred at or after the edge at which ``INJ_ACTIVE`` clears is
+  processed normally.
+
+``INJ_STATUS`` bits 15:0 count the injected frames of the current or last
+injection that were decided. Each also adds to ``CNT_INJECTED`` and
+``CNT_DECIDED``.
+
+Read errors
+~~~~~~~~~~~
+
+A read beat with ``rresp`` other than OKAY aborts the injection at that beat.
+Beats arrive in address order, so the failing beat is the first one in memory
+order that failed, and the outcome is exact:
+
+- Every vector of the frame in progress that was read completely before the
+  failing beat is scored as usual, and its tile record is written in record
+  mode 2.
+- The vector that holds the failing beat and every later vector of the frame
+  are not scored. The frame still ends, with its frame end marked discarded,
+  so every unit after the injector sees a complete frame. It gets no decision
+  and no frame record, is not counted in ``INJ_STATUS``, ``CNT_INJECTED`` or
+  ``CNT_DECIDED``, and releases its bank like a discarded pixel frame.
+- No later frame is read or started. Beats of bursts already issued are
+  taken and dropped.
+- ``INJ_STATUS.ERR`` is set and ``IRQ_INJ_ERR`` is raised at the failing
+  beat. Later failing beats of the same injection raise nothing more, and no
+  counter records the error.
+- The injection then ends as after its last frame: when the discarded frame's
+  end has left the ensemble, ``INJ_ACTIVE`` clears, ``IRQ_INJ_DONE`` is raised
+  and pixel frames resume. ``INJ_STATUS`` keeps the error and the count of
+  frames decided before the abort until the next accepted request.
 
 Registers
 ---------
@@ -667,7 +712,7 @@ field.
      - INJ_STATUS
      - RO
      - 0
-     - 15:0 frames injected by the current or last injection, 31 ERR
+     - 15:0 injected frames decided in the current or last injection, 31 ERR (read error)
    * - 0x028
      - FRAME_NUM
      - RO
@@ -916,6 +961,14 @@ below means that edge is also the one that transfers the named beat.
      - The swap is resolved first. The load then targets the bank that is not LIVE after it, which is the old LIVE bank, now RETIRING, and the load waits until no frame holds it.
    * - ``CTRL.INJECT`` and a ``tuser`` beat
      - A frame whose ``tuser`` beat is transferred at the edge of the request or later is dropped.
+   * - ``CTRL.INJECT`` during a pixel frame
+     - The frame finishes. Injection starts after its frame end has left the ensemble, or right after it is discarded if none of its tiles was scored.
+   * - ``CTRL.INJECT`` while injection is active
+     - Refused with ``IRQ_INJ_ERR``. The running injection and ``INJ_STATUS`` are unchanged.
+   * - Injection read error and a tile being scored
+     - Vectors read completely before the failing beat are scored. The frame ends discarded, and the injection ends when that frame end has left the ensemble, with ``IRQ_INJ_ERR`` and then ``IRQ_INJ_DONE``.
+   * - End of injection and a ``tuser`` beat
+     - A frame whose ``tuser`` beat is transferred at or after the edge at which ``STATUS.INJ_ACTIVE`` clears is processed. An earlier one is dropped.
    * - ``RING_RD`` write and a record being made
      - The recorder uses the value before the write for a record made in the cycle of the write edge, so such a record can be dropped as overflow although the write frees a slot.
    * - W1C clear and the same status bit being set
