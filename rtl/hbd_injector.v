@@ -112,9 +112,12 @@ module hbd_injector #(
   output ev_inj_err;
 
   // CONSTANTS
-  // Pixel frames in flight. A run of tuser beats starts a frame every cycle,
-  // and each is released about 16 cycles later, so about 17 such frames can
-  // be in flight next to the two that hold tokens.
+  // Pixel frames in flight. A frame that sends no token is released at most
+  // 16 cycles after its start request is counted, and a run of tuser beats
+  // opens one frame per cycle, so at most 16 such frames are counted at once.
+  // Frames that send tokens span at least 1,024 cycles and leave the
+  // ensemble within L of their end, so with L below 2,048 at most 3 of them
+  // are counted. The checker holds the count to 24.
   localparam integer PIX_W = 6;
   localparam integer RES_W = 5;  // results awaited, bounded by the record buffer
   localparam integer GAP_W = 4;
@@ -138,7 +141,7 @@ module hbd_injector #(
   localparam [2:0] IJ_HEAD = 3'd4;  // frame-start token
   localparam [2:0] IJ_TILES = 3'd5;
   localparam [2:0] IJ_TAIL = 3'd6;  // frame-end token
-  localparam [2:0] IJ_DRAIN = 3'd7;  // results of injected frames
+  localparam [2:0] IJ_DRAIN = 3'd7;  // frame ends still in the pipeline
 
   reg [2:0] ij_state_q;
 
@@ -152,10 +155,8 @@ module hbd_injector #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pix_open_q <= {PIX_W{1'b0}};
-    end else if (pix_open_up >= pix_down) begin
-      pix_open_q <= pix_open_up - pix_down;
     end else begin
-      pix_open_q <= {PIX_W{1'b0}};
+      pix_open_q <= pix_open_up - pix_down;
     end
   end
 
@@ -201,15 +202,18 @@ module hbd_injector #(
   // RESULTS AWAITED
   // Tiles sent whose results have not come back, and accepted frames whose
   // frame results have not. A tile is sent only when the record buffer has
-  // room for all of them, for this tile and for this frame's record.
+  // room for all of them, for this tile and for this frame's record. Results
+  // are counted only after the pixel path has drained and until the exit,
+  // because every result in that window belongs to an injected frame.
   reg [RES_W-1:0] res_tiles_q;
   reg [RES_W-1:0] res_frames_q;
   reg [RES_W-1:0] eof_open_q;
   reg frame_ev_q;
 
-  wire er_tile = er_valid & (er_kind == ER_TILE) & (res_tiles_q != {RES_W{1'b0}});
-  wire er_frame = er_valid & (er_kind == ER_FRAME) & (res_frames_q != {RES_W{1'b0}});
-  wire eof_out = ens_eof_valid & ens_eof_injected & (eof_open_q != {RES_W{1'b0}});
+  wire inj_results = (ij_state_q != IJ_IDLE) & (ij_state_q != IJ_WAIT);
+  wire er_tile = er_valid & (er_kind == ER_TILE) & inj_results;
+  wire er_frame = er_valid & (er_kind == ER_FRAME) & inj_results;
+  wire eof_out = ens_eof_valid & ens_eof_injected;
   wire [RES_W+1:0] room_need = {2'b00, res_tiles_q} + {2'b00, res_frames_q} + ROOM_EXTRA;
   wire room_ok = ({{(RES_W - 3) {1'b0}}, rec_free} >= room_need);
 
@@ -226,8 +230,10 @@ module hbd_injector #(
   // READ REQUEST
   reg req_pend_q;
   wire req_hs = req_pend_q & rd_req_ready;
-  wire drained = (res_tiles_q == {RES_W{1'b0}}) & (res_frames_q == {RES_W{1'b0}}) &
-      (eof_open_q == {RES_W{1'b0}});
+
+  // The exit waits only for the frame ends, because every one of them leaves
+  // the ensemble. A lost result then shows in the checker, not as a hang.
+  wire drained = (eof_open_q == {RES_W{1'b0}});
 
   // STATE MACHINE
   always @(posedge clk or negedge rst_n) begin
@@ -270,7 +276,7 @@ module hbd_injector #(
         first_q       <= 1'b1;
         error_q       <= 1'b0;
       end else begin
-        if (cmd_refuse || rsp_fault) begin
+        if (rsp_fault) begin
           error_q <= 1'b1;
         end
         if (head_load) begin
@@ -427,16 +433,20 @@ module hbd_injector #(
       frames_done_q <= 16'd0;
     end else begin
       frame_ev_q <= er_frame;
-      res_tiles_q <= res_tiles_q + {{(RES_W - 1) {1'b0}}, tok_tile_hs} -
-          {{(RES_W - 1) {1'b0}}, er_tile};
-      res_frames_q <= res_frames_q + {{(RES_W - 1) {1'b0}}, tok_eof_hs & ~abort_q} -
-          {{(RES_W - 1) {1'b0}}, er_frame};
       eof_open_q <= eof_open_q + {{(RES_W - 1) {1'b0}}, tok_eof_hs} -
           {{(RES_W - 1) {1'b0}}, eof_out};
       if (cmd_start) begin
+        res_tiles_q   <= {RES_W{1'b0}};
+        res_frames_q  <= {RES_W{1'b0}};
         frames_done_q <= 16'd0;
-      end else if (frame_ev_q) begin
-        frames_done_q <= frames_done_q + 1'b1;
+      end else begin
+        res_tiles_q <= res_tiles_q + {{(RES_W - 1) {1'b0}}, tok_tile_hs} -
+            {{(RES_W - 1) {1'b0}}, er_tile};
+        res_frames_q <= res_frames_q + {{(RES_W - 1) {1'b0}}, tok_eof_hs & ~abort_q} -
+            {{(RES_W - 1) {1'b0}}, er_frame};
+        if (frame_ev_q) begin
+          frames_done_q <= frames_done_q + 1'b1;
+        end
       end
     end
   end

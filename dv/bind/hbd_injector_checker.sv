@@ -5,6 +5,7 @@ module hbd_injector_checker #(
     parameter int RD_BEATS_W = 20,
     parameter int PIX_W = 6,
     parameter int RES_W = 5,
+    parameter int PIX_BOUND = 24,
     parameter int CTX_INJECTED = 0,
     parameter int CTX_CLR_PERSIST = 0,
     parameter int CTX_HIST_RESET = 0,
@@ -14,6 +15,11 @@ module hbd_injector_checker #(
     input logic                  rst_n,
     input logic                  ing_sof_req,
     input logic                  ing_in_frame,
+    input logic                  mom_release_valid,
+    input logic                  ens_eof_valid,
+    input logic                  ens_eof_injected,
+    input logic                  er_valid,
+    input logic                  er_kind,
     input logic                  inj_sof_req,
     input logic                  reg_ctx_valid,
     input logic [           4:0] rec_free,
@@ -34,8 +40,10 @@ module hbd_injector_checker #(
     input logic                  ev_inj_done,
     input logic [     PIX_W-1:0] pix_open_up,
     input logic [     PIX_W-1:0] pix_down,
+    input logic [     PIX_W-1:0] pix_open_q,
     input logic [     RES_W-1:0] res_tiles_q,
     input logic [     RES_W-1:0] res_frames_q,
+    input logic [     RES_W-1:0] eof_open_q,
     input logic                  abort_q,
     input logic [  TCOUNT_W-1:0] tiles_q,
     input logic [           2:0] ij_state_q
@@ -44,7 +52,10 @@ module hbd_injector_checker #(
   localparam logic [1:0] TOK_TILE = 2'd0;
   localparam logic [1:0] TOK_SOF = 2'd1;
   localparam logic [1:0] TOK_EOF = 2'd2;
+  localparam logic [2:0] IJ_IDLE = 3'd0;
   localparam logic [2:0] IJ_WAIT = 3'd1;
+  localparam logic ER_TILE = 1'b0;
+  localparam logic ER_FRAME = 1'b1;
 
   wire tok_hs = inj_valid && inj_ready;
   wire rsp_hs = rd_rsp_valid && rd_rsp_ready;
@@ -158,11 +169,64 @@ module hbd_injector_checker #(
   a_no_pixel_start_while_active :
   assert property (@(posedge clk) disable iff (!rst_n) inj_active |-> !ing_sof_req);
 
+  // PIXEL FRAMES IN FLIGHT
+  // The bound is argued at the counter's declaration. Every start request is
+  // matched by exactly one release or one pixel frame end.
   a_pixel_count_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pix_open_up >= pix_down);
 
   a_pixel_count_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n) ing_sof_req |-> pix_open_up != 0);
+
+  a_pixel_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(pix_open_q) <= PIX_BOUND);
+
+  // RESULT WINDOW
+  // From the first injected start request to the exit, every result and
+  // frame end belongs to an injected frame, and outside it none does.
+  wire window = ij_state_q != IJ_IDLE && ij_state_q != IJ_WAIT;
+
+  a_no_pixel_end_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window |-> !mom_release_valid && !(ens_eof_valid && !ens_eof_injected));
+
+  a_injected_end_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ens_eof_valid && ens_eof_injected |-> window);
+
+  a_frame_result_with_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      er_valid && er_kind == ER_FRAME |-> ens_eof_valid);
+
+  // RESULT COUNTS
+  a_tile_results_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window && er_valid && er_kind == ER_TILE |-> res_tiles_q != 0);
+
+  a_frame_results_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window && er_valid && er_kind == ER_FRAME |-> res_frames_q != 0);
+
+  a_frame_ends_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ens_eof_valid && ens_eof_injected |-> eof_open_q != 0);
+
+  a_tile_results_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tok_hs && inj_kind == TOK_TILE |-> res_tiles_q != '1);
+
+  a_frame_ends_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tok_hs && inj_kind == TOK_EOF |-> eof_open_q != '1);
+
+  // Only the aborted frame, always the last, ends without a frame result.
+  a_frame_ends_match_results :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eof_open_q >= res_frames_q && eof_open_q <= res_frames_q + 1'b1);
+
+  a_exit_with_results_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inj_exit |-> res_tiles_q == 0 && res_frames_q == 0 && eof_open_q == 0);
 
   // READ REQUEST AND RESPONSE
   a_request_hold :
@@ -215,38 +279,46 @@ bind hbd_injector hbd_injector_checker #(
     .RD_BEATS_W     (RD_BEATS_W),
     .PIX_W          (PIX_W),
     .RES_W          (RES_W),
+    .PIX_BOUND      (24),
     .CTX_INJECTED   (CTX_INJECTED),
     .CTX_CLR_PERSIST(CTX_CLR_PERSIST),
     .CTX_HIST_RESET (CTX_HIST_RESET),
     .EOF_INJECTED   (EOF_INJECTED)
 ) u_hbd_injector_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .ing_sof_req  (ing_sof_req),
-    .ing_in_frame (ing_in_frame),
-    .inj_sof_req  (inj_sof_req),
-    .reg_ctx_valid(reg_ctx_valid),
-    .rec_free     (rec_free),
-    .rd_req_valid (rd_req_valid),
-    .rd_req_ready (rd_req_ready),
-    .rd_req_addr  (rd_req_addr),
-    .rd_req_beats (rd_req_beats),
-    .rd_rsp_valid (rd_rsp_valid),
-    .rd_rsp_ready (rd_rsp_ready),
-    .rd_rsp_last  (rd_rsp_last),
-    .inj_valid    (inj_valid),
-    .inj_ready    (inj_ready),
-    .inj_kind     (inj_kind),
-    .inj_tile     (inj_tile),
-    .inj_data     (inj_data),
-    .inj_active   (inj_active),
-    .inj_exit     (inj_exit),
-    .ev_inj_done  (ev_inj_done),
-    .pix_open_up  (pix_open_up),
-    .pix_down     (pix_down),
-    .res_tiles_q  (res_tiles_q),
-    .res_frames_q (res_frames_q),
-    .abort_q      (abort_q),
-    .tiles_q      (tiles_q),
-    .ij_state_q   (ij_state_q)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ing_sof_req      (ing_sof_req),
+    .ing_in_frame     (ing_in_frame),
+    .mom_release_valid(mom_release_valid),
+    .ens_eof_valid    (ens_eof_valid),
+    .ens_eof_injected (ens_eof_injected),
+    .er_valid         (er_valid),
+    .er_kind          (er_kind),
+    .inj_sof_req      (inj_sof_req),
+    .reg_ctx_valid    (reg_ctx_valid),
+    .rec_free         (rec_free),
+    .rd_req_valid     (rd_req_valid),
+    .rd_req_ready     (rd_req_ready),
+    .rd_req_addr      (rd_req_addr),
+    .rd_req_beats     (rd_req_beats),
+    .rd_rsp_valid     (rd_rsp_valid),
+    .rd_rsp_ready     (rd_rsp_ready),
+    .rd_rsp_last      (rd_rsp_last),
+    .inj_valid        (inj_valid),
+    .inj_ready        (inj_ready),
+    .inj_kind         (inj_kind),
+    .inj_tile         (inj_tile),
+    .inj_data         (inj_data),
+    .inj_active       (inj_active),
+    .inj_exit         (inj_exit),
+    .ev_inj_done      (ev_inj_done),
+    .pix_open_up      (pix_open_up),
+    .pix_down         (pix_down),
+    .pix_open_q       (pix_open_q),
+    .res_tiles_q      (res_tiles_q),
+    .res_frames_q     (res_frames_q),
+    .eof_open_q       (eof_open_q),
+    .abort_q          (abort_q),
+    .tiles_q          (tiles_q),
+    .ij_state_q       (ij_state_q)
 );
