@@ -8,7 +8,7 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 
 # Unit and top-level tests, each a script that ends with "N passed, M failed"
-UNIT_TESTS := wrappers mul_wide div log2 moments features lane ensemble trigger trigger_env model_store regs recorder
+UNIT_TESTS := wrappers mul_wide div log2 moments features lane ensemble trigger trigger_env model_store regs recorder injector
 TOP_TESTS  := model stimulus top_small top_default
 TESTS      := $(UNIT_TESTS) $(TOP_TESTS)
 
