@@ -442,7 +442,7 @@ module hbd_injector #(
       end else begin
         res_tiles_q <= res_tiles_q + {{(RES_W - 1) {1'b0}}, tok_tile_hs} -
             {{(RES_W - 1) {1'b0}}, er_tile};
-        res_frames_q <= res_frames_q + {{(RES_W - 1) {1'b0}}, tok_eof_hs & ~abort_q} -
+        res_frames_q <= res_frames_q + {{(RES_W - 1) {1'b0}}, tok_eof_hs & tok_data_q[EOF_ACCEPTED]} -
             {{(RES_W - 1) {1'b0}}, er_frame};
         if (frame_ev_q) begin
           frames_done_q <= frames_done_q + 1'b1;
