@@ -1,5 +1,3 @@
-#include <cstdio>
-#include <set>
 #include <string>
 #include <vector>
 
