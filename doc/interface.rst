@@ -462,7 +462,10 @@ asserts it in simulation. If a pixel frame's decision has nevertheless not
 arrived in time to set ``trigger_o`` at edge e0 + L, the pin stays low for
 that frame, ``STATUS.TRIG_LATE`` is set, ``CNT_TRIG_LATE`` counts the frame
 and ``IRQ_TRIG_LATE`` is raised. The late decision is dropped when it
-arrives. ``STATUS.TRIG_LATE`` stays set until ``CTRL.CNT_CLR``.
+arrives before the next accepted pixel frame's last beat. One that arrives
+later is taken for that next frame, because the trigger unit does not know
+which frame a decision belongs to. ``STATUS.TRIG_LATE`` stays set until
+``CTRL.CNT_CLR``.
 
 Model store
 -----------
@@ -496,7 +499,8 @@ in cycles the lanes leave free, walking every word of each bank that is READY,
 LIVE or RETIRING. A correctable word is rewritten, and it is counted in
 ``CNT_ECC_CORR`` when the rewrite is made. A load that starts into the bank
 before the rewrite is made, or in the same cycle, drops the rewrite, which is
-then not counted, so the loader owns the bank from its first cycle. An
+then not counted, so the loader owns the bank from its first cycle. A bank
+that becomes EMPTY before the rewrite drops it the same way. An
 uncorrectable word found by the scrubber or by a tree evaluation is counted in
 ``CNT_ECC_UNCORR`` and sets the bank's sticky corrupt bit, which only a
 successful load into that bank clears. Lane corrections are counted once per
