@@ -615,8 +615,9 @@ void test_review_scrub_rate() {
     check(found && found - start <= bound,
           "scrubber at interval %u: fault found after %llu cycles, one pass of both banks is %llu",
           interval, (unsigned long long)(found ? found - start : 0), (unsigned long long)bound);
-    wait(4 * bound);
-    hbd_ref_scrub_sweep(model(), now());
+    // The one fault is rewritten once CNT_ECC_CORR has risen, so the pass
+    // is complete for the model.
+    if (found) hbd_ref_scrub_sweep(model(), now());
     rd(HBD_REG_CNT_ECC_CORR);
     rd(HBD_REG_STATUS);
   }
