@@ -605,6 +605,10 @@ module tb_injector #(
   int     frame_events;
   int     error_events;
   int     late_starts;
+  int     ctrl_refused;
+  int     pending_at_request;  // pixel frames in flight when the request was written
+  bit     open_at_request;  // cycles a frame-start or frame-end token waited
+  bit     fail_before_sof;  // the failing beat came while the frame-start token waited
   int     early_starts;
   logic   error_seen;
 
@@ -633,6 +637,11 @@ module tb_injector #(
       if (ij_rsp_valid && ij_rsp_ready && ij_rsp_err && fail_cycle < 0) fail_cycle = now;
       if (inj_error && !error_seen && error_cycle < 0) error_cycle = now;
       error_seen <= inj_error;
+      if (inj_valid && !inj_ready && inj_kind != TOK_TILE) ctrl_refused++;
+      if (ij_rsp_valid && ij_rsp_ready && ij_rsp_err && fail_cycle == now && inj_valid &&
+          inj_kind == TOK_SOF) begin
+        fail_before_sof = 1'b1;
+      end
     end
   end
 
@@ -688,6 +697,8 @@ module tb_injector #(
     frame_events      = 0;
     error_events      = 0;
     late_starts       = 0;
+    ctrl_refused      = 0;
+    fail_before_sof   = 1'b0;
     early_starts      = 0;
     tokens_wrong      = 0;
     injected_overflow = 0;
@@ -695,6 +706,8 @@ module tb_injector #(
     plan_reference();
 
     cmd_cycle = cyc + 1;
+    pending_at_request = pix_pending;
+    open_at_request = frm_open;
     command(base, frames, tiles);
     @(posedge clk);
     check(inj_active, $sformatf("%s: INJ_ACTIVE after an accepted request", name));
@@ -864,6 +877,7 @@ module tb_injector #(
     ctrl_hold_max = 40;
     ready_pct = 80;
     run("frame start and end refused", 32'h0000_5000, 4, 3, -1);
+    check(ctrl_refused > 0, "frame-start and frame-end tokens were refused");
     settle();
     defaults();
 
@@ -871,7 +885,9 @@ module tb_injector #(
     error_at(32'h0000_6000, 4, 0, 0, 0);
     ctrl_hold_max = 60;
     u_mem.latency_max = 3;
+    ctrl_hold = 400;  // longer than the loader's bursts ahead of the first vector
     run("error on the first beat, frame start waiting", 32'h0000_6000, 3, 4, -1);
+    check(fail_before_sof, "the failing beat arrived while the frame-start token waited");
     settle();
     defaults();
     u_mem.error_beat.delete();
@@ -916,6 +932,8 @@ module tb_injector #(
     pixel(340, 20, PX_NONE, 14);
     clocks(150);
     run("request with pixel frames in flight", 32'h0000_8000, 2, 5, -1);
+    check(pending_at_request == 3 && open_at_request, $sformatf(
+          "three pixel frames in flight at the request, %0d seen", pending_at_request));
     check(pix_dropped == 1, $sformatf("one pixel frame dropped, %0d seen", pix_dropped));
     settle();
 
@@ -924,6 +942,7 @@ module tb_injector #(
     pixel(0, 300, PX_NONE, 15);
     clocks(100);
     run("open frame discarded without a tile", 32'h0000_8000, 1, 2, -1);
+    check(open_at_request, "a pixel frame was open at the request");
     settle();
 
     // a run of tuser beats, the request in the middle of it
@@ -940,6 +959,8 @@ module tb_injector #(
     pixel(0, 0, PX_NONE, 16);
     clocks(3);
     run("request while a tuser-with-tlast frame is released", 32'h0000_8000, 1, 1, -1);
+    check(pending_at_request == 1 && !open_at_request,
+          "a closed pixel frame awaited its release at the request");
     settle();
 
     // refused requests
