@@ -187,6 +187,7 @@ module hbd_injector #(
   wire tok_hs = tok_valid_q & inj_ready;
   wire tok_tile_hs = tok_hs & (tok_kind_q == TOK_TILE);
   wire tok_eof_hs = tok_hs & (tok_kind_q == TOK_EOF);
+  wire tok_eof_accepted = tok_eof_hs & tok_data_q[EOF_ACCEPTED];
 
   // VECTOR ASSEMBLY
   reg [FVEC_W-1:0] asm_vec_q;
@@ -442,7 +443,7 @@ module hbd_injector #(
       end else begin
         res_tiles_q <= res_tiles_q + {{(RES_W - 1) {1'b0}}, tok_tile_hs} -
             {{(RES_W - 1) {1'b0}}, er_tile};
-        res_frames_q <= res_frames_q + {{(RES_W - 1) {1'b0}}, tok_eof_hs & tok_data_q[EOF_ACCEPTED]} -
+        res_frames_q <= res_frames_q + {{(RES_W - 1) {1'b0}}, tok_eof_accepted} -
             {{(RES_W - 1) {1'b0}}, er_frame};
         if (frame_ev_q) begin
           frames_done_q <= frames_done_q + 1'b1;

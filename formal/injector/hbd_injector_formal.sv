@@ -169,6 +169,9 @@ module hbd_injector_formal #(
   wire res_frame = er_valid & (er_kind == ER_FRAME);
 
   reg [RD_BEATS_W-1:0] fv_beats_q;  // beats the read master still owes the injector
+  wire rd_req_hs = rd_req_valid & rd_req_ready;
+  wire rd_rsp_hs = rd_rsp_valid & rd_rsp_ready;
+  wire [RD_BEATS_W-1:0] fv_beats_asked = rd_req_hs ? rd_req_beats : {RD_BEATS_W{1'b0}};
   reg [7:0] fv_pix_q;
   reg [7:0] fv_tiles_q;
   reg [7:0] fv_frames_q;
@@ -190,8 +193,7 @@ module hbd_injector_formal #(
       if (rd_abort) begin
         fv_beats_q <= {RD_BEATS_W{1'b0}};
       end else begin
-        fv_beats_q <= fv_beats_q + ((rd_req_valid && rd_req_ready) ? rd_req_beats : {RD_BEATS_W{1'b0}})
-            - {{(RD_BEATS_W - 1) {1'b0}}, rd_rsp_valid & rd_rsp_ready};
+        fv_beats_q <= fv_beats_q + fv_beats_asked - {{(RD_BEATS_W - 1) {1'b0}}, rd_rsp_hs};
       end
       fv_pix_q <= fv_pix_q + {7'd0, ing_sof_req} - {7'd0, mom_release_valid} - {7'd0, pix_eof};
       fv_tiles_q <= fv_tiles_q + {7'd0, tok_tile} - {7'd0, inj_tile_res};
@@ -244,6 +246,7 @@ module hbd_injector_formal #(
   wire [7:0] fv_room_used = {3'd0, u_dut.res_tiles_q} + {3'd0, u_dut.res_frames_q} +
       {7'd0, fv_tile_loaded} + {7'd0, fv_frame_open};
   wire [7:0] fv_frames_held = {3'd0, u_dut.res_frames_q} + {7'd0, fv_frame_open};
+  wire fv_frame_body = (fv_state == IJ_TILES) || (fv_state == IJ_TAIL);
   wire fv_tail_accepted = fv_state == IJ_TAIL && u_dut.tok_data_q[EOF_ACCEPTED];
   wire fv_tail_discarded = fv_state == IJ_TAIL && !u_dut.tok_data_q[EOF_ACCEPTED];
   wire fv_ends_ok = (fv_eofs_q == fv_frames_q) ||
@@ -268,8 +271,7 @@ module hbd_injector_formal #(
       h_ends : assert (fv_ends_ok);
       h_head_index : assert (fv_state != IJ_HEAD || u_dut.tile_idx_q == 0);
       h_tiles : assert (fv_state == IJ_IDLE || u_dut.tiles_q != 0);
-      h_tile_index :
-      assert (!(fv_state == IJ_TILES || fv_state == IJ_TAIL) || u_dut.tile_idx_q <= {1'b0, u_dut.tiles_q});
+      h_tile_index : assert (!fv_frame_body || u_dut.tile_idx_q <= {1'b0, u_dut.tiles_q});
       h_tail_accepted : assert (!fv_tail_accepted || u_dut.tile_idx_q == {1'b0, u_dut.tiles_q});
       h_tail_discarded : assert (!fv_tail_discarded || u_dut.abort_q);
       a_idle_empty :
