@@ -609,7 +609,7 @@ We hand the pipeline over from pixel frames to injected frames as follows:
 - Each injected frame takes a frame number, a timestamp, a bank (a pending
   swap is taken) and the live set at its start, like a pixel frame. It carries
   the injected flag, and its tile count is ``INJ_TILES`` whatever the live
-  geometry says. The frames follow each other in memory order.
+  geometry says.
 - The first injected frame and the first pixel frame after injection carry
   the clear-persistence flag.
 - Injected frames bypass history and never drive ``trigger_o``. Vectors are
@@ -629,8 +629,9 @@ Read errors
 ~~~~~~~~~~~
 
 A read beat with ``rresp`` other than OKAY aborts the injection at that beat.
-Beats arrive in address order, so the failing beat is the first one in memory
-order that failed, and the outcome is exact:
+Only the vectors of the frame in progress are read, and their beats arrive in
+address order, so the failing beat is the first beat of that frame whose
+response is not OKAY. The outcome is:
 
 - Every vector of the frame in progress that was read completely before the
   failing beat is scored as usual, and its tile record is written in record
