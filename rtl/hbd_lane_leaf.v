@@ -7,7 +7,9 @@ module hbd_lane_leaf #(
     parameter DEPTH    = 6
 ) (
     clk,
+    rst_n,
     lf_read,
+    lf_model,
     lf_prefix,
     lf_node_in,
     lf_flags_in,
@@ -29,9 +31,11 @@ module hbd_lane_leaf #(
   localparam integer MACRO_SMALL = (WORDS == 32 || WORDS == 64) ? 1 : 0;
 
   input clk;
+  input rst_n;
 
   // LANE READ (STAGE 0)
   input lf_read;
+  input lf_model;  // the job's frame has a bank
   input [SLOT_W:0] lf_prefix;  // {bank, slot}
   input [DEPTH-1:0] lf_node_in;
   input [1:0] lf_flags_in;  // {uncorrectable, corrected}
@@ -68,6 +72,26 @@ module hbd_lane_leaf #(
 
   assign mnt_rdata = lf_code_s1;
 
+  // JOB PIPELINE
+  reg lf_job_s1;
+  reg lf_job_s2;
+  reg lf_model_s1;
+  reg lf_model_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lf_job_s1   <= 1'b0;
+      lf_job_s2   <= 1'b0;
+      lf_model_s1 <= 1'b0;
+      lf_model_s2 <= 1'b0;
+    end else begin
+      lf_job_s1   <= lf_read;
+      lf_job_s2   <= lf_job_s1;
+      lf_model_s1 <= lf_model;
+      lf_model_s2 <= lf_model_s1;
+    end
+  end
+
   // STAGE 1 CORRECTION
   reg [1:0] lf_flags_s1;
 
@@ -98,8 +122,12 @@ module hbd_lane_leaf #(
     lf_flags_s2 <= lf_flags_s1 | {lf_double_s1, lf_single_s1};
   end
 
-  assign lf_leaf  = lf_leaf_s2;
-  assign lf_class = lf_class_s2;
-  assign lf_flags = lf_flags_s2;
+  // RESULT
+  // A frame without a bank reads whatever its bank bit selects, so its
+  // leaves are forced to zero and its ECC events are dropped. Otherwise an
+  // empty or loading bank could be marked corrupt.
+  assign lf_leaf  = lf_leaf_s2 & {LEAF_W{lf_model_s2}};
+  assign lf_class = lf_class_s2 & {CLASS_W{lf_model_s2}};
+  assign lf_flags = lf_flags_s2 & {2{lf_job_s2 & lf_model_s2}};
 
 endmodule

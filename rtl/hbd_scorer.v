@@ -214,17 +214,31 @@ module hbd_scorer #(
   endgenerate
 
   // LEVEL GROUP READS
-  // Group d reads its memory in stage 3d.
-  wire [         LEVELS-1:0] sc_read;
-  wire [LEVELS*PREFIX_W-1:0] sc_prefix;
+  // Group d reads its memory in stage 3d. The lanes register their own copy
+  // of the read enable and {bank, slot} prefix, so they are driven one stage
+  // early, from the issue values for group 0 and from stage 3d - 1 for the
+  // others.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [         LEVELS-1:0] sc_read;  // read by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [         LEVELS-1:0] sc_read_next;
+  wire [LEVELS*PREFIX_W-1:0] sc_prefix_next;
+  wire                       sc_model_next = sc_tag_s[3*DEPTH-1][TAG_BANK_VALID];
+
+  assign sc_read_next[0] = sc_issue_slot;
+  assign sc_prefix_next[0+:PREFIX_W] = {sc_bank_q, sc_slot_q};
 
   genvar level;
   generate
     for (level = 0; level < LEVELS; level = level + 1) begin : g_read
       assign sc_read[level] = sc_job_s[3*level];
-      assign sc_prefix[level*PREFIX_W+:PREFIX_W] = {
-        sc_tag_s[3*level][TAG_BANK], sc_tag_s[3*level][TAG_SLOT_LSB+:SLOT_W]
-      };
+
+      if (level > 0) begin : g_next
+        assign sc_read_next[level] = sc_job_s[3*level-1];
+        assign sc_prefix_next[level*PREFIX_W+:PREFIX_W] = {
+          sc_tag_s[3*level-1][TAG_BANK], sc_tag_s[3*level-1][TAG_SLOT_LSB+:SLOT_W]
+        };
+      end
     end
   endgenerate
 
@@ -233,47 +247,46 @@ module hbd_scorer #(
   // slot is in its stage 3d + 1, one cycle before its compare. Tiles are at
   // least four slots long, so the source still holds the same tile then.
   // Group 0 copies from the queue head, which keeps the tile until its last
-  // slot issues.
-  reg  [ FTOK_TILE_W-1:0] sc_vec       [0:DEPTH];
-  wire [DEPTH*FVEC_W-1:0] sc_vec_lanes;
-  wire [      LEVELS-1:0] sc_vec_load;
+  // slot issues. Each group has its own register, and they are joined in a
+  // flat bus so that synthesis never sees an array it could map to memory.
+  wire [LEVELS*FTOK_TILE_W-1:0] sc_vec_chain;
+  wire [      DEPTH*FVEC_W-1:0] sc_vec_lanes;
+  wire [            LEVELS-1:0] sc_vec_load;
 
   generate
     for (level = 0; level < LEVELS; level = level + 1) begin : g_vec
-      assign sc_vec_load[level] = sc_job_s[3*level+1] && sc_tag_s[3*level+1][TAG_FIRST];
+      wire [FTOK_TILE_W-1:0] source;
+      reg  [FTOK_TILE_W-1:0] sc_vec_q;
 
       if (level == 0) begin : g_head
-        always @(posedge clk) begin
-          if (sc_vec_load[level]) begin
-            sc_vec[level] <= sc_head_data[FTOK_TILE_W-1:0];
-          end
-        end
+        assign source = sc_head_data[FTOK_TILE_W-1:0];
       end else begin : g_chain
-        always @(posedge clk) begin
-          if (sc_vec_load[level]) begin
-            sc_vec[level] <= sc_vec[level-1];
-          end
+        assign source = sc_vec_chain[(level-1)*FTOK_TILE_W+:FTOK_TILE_W];
+      end
+
+      assign sc_vec_load[level] = sc_job_s[3*level+1] && sc_tag_s[3*level+1][TAG_FIRST];
+
+      always @(posedge clk) begin
+        if (sc_vec_load[level]) begin
+          sc_vec_q <= source;
         end
       end
 
+      assign sc_vec_chain[level*FTOK_TILE_W+:FTOK_TILE_W] = sc_vec_q;
+
       if (level < DEPTH) begin : g_lanes
-        assign sc_vec_lanes[level*FVEC_W+:FVEC_W] = sc_vec[level][FTOK_VEC_LSB+:FVEC_W];
+        assign sc_vec_lanes[level*FVEC_W+:FVEC_W] = sc_vec_q[FTOK_VEC_LSB+:FVEC_W];
       end
     end
   endgenerate
 
   // MAINTENANCE REQUEST
   // A request is accepted when the addressed group will not read in the
-  // next cycle, and the access itself happens in that cycle.
-  wire [   LEVELS-1:0] sc_read_next;
+  // next cycle, and the access itself happens in that cycle. Every lane
+  // registers the request for itself.
   wire [LEVEL_PAD-1:0] sc_read_next_pad;
 
-  assign sc_read_next[0] = sc_issue_slot;
-
   generate
-    for (level = 1; level < LEVELS; level = level + 1) begin : g_read_next
-      assign sc_read_next[level] = sc_job_s[3*level-1];
-    end
     if (LEVEL_PAD > LEVELS) begin : g_level_pad
       assign sc_read_next_pad = {{(LEVEL_PAD - LEVELS) {1'b0}}, sc_read_next};
     end else begin : g_level_full
@@ -283,14 +296,12 @@ module hbd_scorer #(
 
   assign mnt_req_ready = ~sc_read_next_pad[mnt_req_level];
 
-  wire                sc_mnt_accept = mnt_req_valid && mnt_req_ready;
-  reg                 sc_mnt_valid_s1;
-  reg                 sc_mnt_write_s1;
-  reg  [ LEVEL_W-1:0] sc_mnt_level_s1;
-  reg  [ GROUP_W-1:0] sc_mnt_group_s1;
-  reg  [         3:0] sc_mnt_mask_s1;
-  reg  [  MEM_AW-1:0] sc_mnt_addr_s1;
-  reg  [4*CODE_W-1:0] sc_mnt_wdata_s1;
+  wire               sc_mnt_accept = mnt_req_valid && mnt_req_ready;
+  reg                sc_mnt_valid_s1;
+  reg                sc_mnt_write_s1;
+  reg  [LEVEL_W-1:0] sc_mnt_level_s1;
+  reg  [GROUP_W-1:0] sc_mnt_group_s1;
+  reg  [        1:0] sc_mnt_word_s1;  // lane within the group of a read
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -305,11 +316,17 @@ module hbd_scorer #(
       sc_mnt_write_s1 <= mnt_req_write;
       sc_mnt_level_s1 <= mnt_req_level;
       sc_mnt_group_s1 <= mnt_req_group;
-      sc_mnt_mask_s1  <= mnt_req_mask;
-      sc_mnt_addr_s1  <= mnt_req_addr;
-      sc_mnt_wdata_s1 <= mnt_req_wdata;
+      sc_mnt_word_s1  <= {mnt_req_mask[2] | mnt_req_mask[3], mnt_req_mask[1] | mnt_req_mask[3]};
     end
   end
+
+  wire [LEVELS-1:0] sc_mnt_level_hit;
+
+  generate
+    for (level = 0; level < LEVELS; level = level + 1) begin : g_mnt_level
+      assign sc_mnt_level_hit[level] = sc_mnt_accept && (mnt_req_level == level);
+    end
+  endgenerate
 
   // LANES
   wire [       LANES*LEAF_W-1:0] sc_leaf;
@@ -325,12 +342,8 @@ module hbd_scorer #(
       localparam integer WORD = lane & 3;
       localparam [GROUP_W-1:0] GROUP_ID = GROUP[GROUP_W-1:0];
 
-      wire [LEVELS-1:0] mnt_en;
-
-      for (level = 0; level < LEVELS; level = level + 1) begin : g_mnt_en
-        assign mnt_en[level] = sc_mnt_valid_s1 && (sc_mnt_level_s1 == level) &&
-            (sc_mnt_group_s1 == GROUP_ID) && sc_mnt_mask_s1[WORD];
-      end
+      wire mnt_lane = (mnt_req_group == GROUP_ID) && mnt_req_mask[WORD];
+      wire [LEVELS-1:0] mnt_en_next = sc_mnt_level_hit & {LEVELS{mnt_lane}};
 
       hbd_tree_lane #(
           .PIXEL_W (PIXEL_W),
@@ -339,19 +352,21 @@ module hbd_scorer #(
           .TREES   (TREES),
           .DEPTH   (DEPTH)
       ) u_lane (
-          .clk      (clk),
-          .ln_read  (sc_read),
-          .ln_prefix(sc_prefix),
-          .ln_vec   (sc_vec_lanes),
-          .ln_leaf  (sc_leaf[lane*LEAF_W+:LEAF_W]),
-          .ln_class (sc_class[lane*CLASS_W+:CLASS_W]),
-          .ln_corr  (sc_corr[lane]),
-          .ln_uncorr(sc_uncorr[lane]),
-          .mnt_en   (mnt_en),
-          .mnt_we   (sc_mnt_write_s1),
-          .mnt_addr (sc_mnt_addr_s1),
-          .mnt_wdata(sc_mnt_wdata_s1[WORD*CODE_W+:CODE_W]),
-          .mnt_rdata(sc_mnt_rdata[lane*LEVELS*CODE_W+:LEVELS*CODE_W])
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .ln_read_next  (sc_read_next),
+          .ln_prefix_next(sc_prefix_next),
+          .ln_model_next (sc_model_next),
+          .ln_vec        (sc_vec_lanes),
+          .ln_leaf       (sc_leaf[lane*LEAF_W+:LEAF_W]),
+          .ln_class      (sc_class[lane*CLASS_W+:CLASS_W]),
+          .ln_corr       (sc_corr[lane]),
+          .ln_uncorr     (sc_uncorr[lane]),
+          .mnt_en_next   (mnt_en_next),
+          .mnt_we_next   (mnt_req_write),
+          .mnt_addr_next (mnt_req_addr),
+          .mnt_wdata_next(mnt_req_wdata[WORD*CODE_W+:CODE_W]),
+          .mnt_rdata     (sc_mnt_rdata[lane*LEVELS*CODE_W+:LEVELS*CODE_W])
       );
     end
   endgenerate
@@ -363,10 +378,6 @@ module hbd_scorer #(
   reg sc_rsp_valid_s3;
   reg [CODE_W-1:0] sc_rsp_rdata_s3;
   reg [CODE_W-1:0] sc_rsp_mux_s2;
-
-  wire [1:0] sc_mnt_word_s1 = {
-    sc_mnt_mask_s1[2] | sc_mnt_mask_s1[3], sc_mnt_mask_s1[1] | sc_mnt_mask_s1[3]
-  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -415,7 +426,6 @@ module hbd_scorer #(
   wire sc_out_slot = sc_job_s[OUT];
   wire sc_out_sof = sc_out_valid && (sc_out_tag[TAG_KIND_LSB+:2] == TOK_SOF);
   wire sc_out_eof = sc_out_valid && (sc_out_tag[TAG_KIND_LSB+:2] == TOK_EOF);
-  wire sc_out_model = sc_out_tag[TAG_BANK_VALID];
 
   wire [CTX_W-1:0] ctx_out_data;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -440,11 +450,8 @@ module hbd_scorer #(
   );
 
   // SLOT RESULT
-  // A frame without a bank reads whatever its bank bit selects, so its
-  // leaves are forced to zero and its ECC events are dropped. Otherwise an
-  // empty or loading bank could be marked corrupt.
-  wire [LANES-1:0] sc_corr_job = sc_corr & {LANES{sc_out_slot && sc_out_model}};
-  wire [LANES-1:0] sc_uncorr_job = sc_uncorr & {LANES{sc_out_slot && sc_out_model}};
+  // The lanes zero the leaves and drop the ECC events of a frame without a
+  // bank.
   wire sc_pay_load = sc_out_sof || sc_out_eof || (sc_out_slot && sc_out_tag[TAG_LAST]);
 
   function [LANE_W:0] count_ones;
@@ -474,7 +481,7 @@ module hbd_scorer #(
     end else if (sc_out_eof) begin
       sc_pay_next[EOF_W-1:0] = sc_out_tag[TAG_EOF_LSB+:EOF_W];
     end else begin
-      sc_pay_next[FTOK_TILE_W-1:0] = sc_vec[DEPTH];
+      sc_pay_next[FTOK_TILE_W-1:0] = sc_vec_chain[DEPTH*FTOK_TILE_W+:FTOK_TILE_W];
     end
   end
 
@@ -505,9 +512,9 @@ module hbd_scorer #(
     end else begin
       sr_valid_q      <= sc_out_valid;
       sr_eof_valid_q  <= sc_out_eof;
-      sc_corr_cnt_q   <= count_ones(sc_corr_job);
-      sc_uncorr_cnt_q <= count_ones(sc_uncorr_job);
-      sc_derr_valid_q <= |sc_uncorr_job;
+      sc_corr_cnt_q   <= count_ones(sc_corr);
+      sc_uncorr_cnt_q <= count_ones(sc_uncorr);
+      sc_derr_valid_q <= |sc_uncorr;
     end
   end
 
@@ -515,10 +522,10 @@ module hbd_scorer #(
     sr_kind_q           <= sc_out_tag[TAG_KIND_LSB+:2];
     sr_first_q          <= sc_out_tag[TAG_FIRST];
     sr_last_q           <= sc_out_tag[TAG_LAST];
-    sr_derr_q           <= |sc_uncorr_job;
+    sr_derr_q           <= |sc_uncorr;
     sr_tile_q           <= sc_out_tag[TAG_TILE_LSB+:TILE_IDX_W];
-    sr_leaf_q           <= sc_leaf & {(LANES * LEAF_W) {sc_out_model}};
-    sr_class_q          <= sc_class & {(LANES * CLASS_W) {sc_out_model}};
+    sr_leaf_q           <= sc_leaf;
+    sr_class_q          <= sc_class;
     sr_eof_bank_q       <= sc_out_tag[TAG_EOF_LSB+EOF_BANK];
     sr_eof_bank_valid_q <= sc_out_tag[TAG_EOF_LSB+EOF_BANK_VALID];
     sc_derr_bank_q      <= sc_out_tag[TAG_BANK];

@@ -1,4 +1,5 @@
 // Tree lane: one stage group per node level and one for the leaves.
+(* keep_hierarchy *)
 module hbd_tree_lane #(
     parameter PIXEL_W  = 16,
     parameter TILE_MAX = 512,
@@ -7,17 +8,19 @@ module hbd_tree_lane #(
     parameter DEPTH    = 6
 ) (
     clk,
-    ln_read,
-    ln_prefix,
+    rst_n,
+    ln_read_next,
+    ln_prefix_next,
+    ln_model_next,
     ln_vec,
     ln_leaf,
     ln_class,
     ln_corr,
     ln_uncorr,
-    mnt_en,
-    mnt_we,
-    mnt_addr,
-    mnt_wdata,
+    mnt_en_next,
+    mnt_we_next,
+    mnt_addr_next,
+    mnt_wdata_next,
     mnt_rdata
 );
 
@@ -29,23 +32,57 @@ module hbd_tree_lane #(
   localparam integer NODE_BUS_W = (DEPTH * (DEPTH + 1)) >> 1;
 
   input clk;
+  input rst_n;
 
-  // LANE READS, ONE PER LEVEL GROUP
-  input [LEVELS-1:0] ln_read;
-  input [LEVELS*PREFIX_W-1:0] ln_prefix;  // {bank, slot} per level
+  // LANE READS, ONE CYCLE AHEAD
+  input [LEVELS-1:0] ln_read_next;
+  input [LEVELS*PREFIX_W-1:0] ln_prefix_next;  // {bank, slot} per level
+  input ln_model_next;  // leaf read belongs to a frame with a bank
   input [DEPTH*FVEC_W-1:0] ln_vec;  // vector per node level
   output [LEAF_W-1:0] ln_leaf;
   output [CLASS_W-1:0] ln_class;
   output ln_corr;
   output ln_uncorr;
 
-  // MAINTENANCE ACCESS
-  input [LEVELS-1:0] mnt_en;
-  input mnt_we;
-  input [MEM_AW-1:0] mnt_addr;
-  input [CODE_W-1:0] mnt_wdata;
+  // MAINTENANCE ACCESS, ONE CYCLE AHEAD
+  input [LEVELS-1:0] mnt_en_next;
+  input mnt_we_next;
+  input [MEM_AW-1:0] mnt_addr_next;
+  input [CODE_W-1:0] mnt_wdata_next;
   output [LEVELS*CODE_W-1:0] mnt_rdata;
 
+  // LANE COPIES
+  // Each lane registers its own read enables, prefixes and maintenance
+  // request. The module keeps its hierarchy through synthesis, so the copies
+  // are never merged and no net drives the memories of two lanes.
+  reg [         LEVELS-1:0] ln_read_s0;
+  reg [LEVELS*PREFIX_W-1:0] ln_prefix_s0;
+  reg                       ln_model_s0;
+  reg [         LEVELS-1:0] mnt_en_s0;
+  reg                       mnt_we_s0;
+  reg [         MEM_AW-1:0] mnt_addr_s0;
+  reg [         CODE_W-1:0] mnt_wdata_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ln_read_s0  <= {LEVELS{1'b0}};
+      ln_model_s0 <= 1'b0;
+      mnt_en_s0   <= {LEVELS{1'b0}};
+    end else begin
+      ln_read_s0  <= ln_read_next;
+      ln_model_s0 <= ln_model_next;
+      mnt_en_s0   <= mnt_en_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    ln_prefix_s0 <= ln_prefix_next;
+    mnt_we_s0    <= mnt_we_next;
+    mnt_addr_s0  <= mnt_addr_next;
+    mnt_wdata_s0 <= mnt_wdata_next;
+  end
+
+  // NODE LEVELS
   // Level d hands d + 1 node bits to level d + 1. They are packed with level
   // d at bit d(d+1)/2.
   wire [NODE_BUS_W-1:0] ln_node;
@@ -79,17 +116,17 @@ module hbd_tree_lane #(
           .LEVEL   (level)
       ) u_level (
           .clk         (clk),
-          .lv_read     (ln_read[level]),
-          .lv_prefix   (ln_prefix[level*PREFIX_W+:PREFIX_W]),
+          .lv_read     (ln_read_s0[level]),
+          .lv_prefix   (ln_prefix_s0[level*PREFIX_W+:PREFIX_W]),
           .lv_node_in  (node_in),
           .lv_flags_in (flags_in),
           .lv_vec      (ln_vec[level*FVEC_W+:FVEC_W]),
           .lv_node_out (ln_node[OUT_LSB+:level+1]),
           .lv_flags_out(ln_flags[2*level+:2]),
-          .mnt_en      (mnt_en[level]),
-          .mnt_we      (mnt_we),
-          .mnt_addr    (mnt_addr[AW-1:0]),
-          .mnt_wdata   (mnt_wdata),
+          .mnt_en      (mnt_en_s0[level]),
+          .mnt_we      (mnt_we_s0),
+          .mnt_addr    (mnt_addr_s0[AW-1:0]),
+          .mnt_wdata   (mnt_wdata_s0),
           .mnt_rdata   (mnt_rdata[level*CODE_W+:CODE_W])
       );
     end
@@ -106,17 +143,19 @@ module hbd_tree_lane #(
       .DEPTH   (DEPTH)
   ) u_leaf (
       .clk        (clk),
-      .lf_read    (ln_read[DEPTH]),
-      .lf_prefix  (ln_prefix[DEPTH*PREFIX_W+:PREFIX_W]),
+      .rst_n      (rst_n),
+      .lf_read    (ln_read_s0[DEPTH]),
+      .lf_model   (ln_model_s0),
+      .lf_prefix  (ln_prefix_s0[DEPTH*PREFIX_W+:PREFIX_W]),
       .lf_node_in (ln_node[NODE_BUS_W-DEPTH+:DEPTH]),
       .lf_flags_in(ln_flags[2*(DEPTH-1)+:2]),
       .lf_leaf    (ln_leaf),
       .lf_class   (ln_class),
       .lf_flags   (ln_leaf_flags),
-      .mnt_en     (mnt_en[DEPTH]),
-      .mnt_we     (mnt_we),
-      .mnt_addr   (mnt_addr),
-      .mnt_wdata  (mnt_wdata),
+      .mnt_en     (mnt_en_s0[DEPTH]),
+      .mnt_we     (mnt_we_s0),
+      .mnt_addr   (mnt_addr_s0),
+      .mnt_wdata  (mnt_wdata_s0),
       .mnt_rdata  (mnt_rdata[DEPTH*CODE_W+:CODE_W])
   );
 

@@ -26,8 +26,7 @@ module hbd_tree_lane_checker #(
   // A maintenance access never shares a cycle with a lane read of the same
   // level, and it addresses one level at a time.
   a_port_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (ln_read & mnt_en) == {LEVELS{1'b0}});
+  assert property (@(posedge clk) disable iff (!rst_n) (ln_read & mnt_en) == {LEVELS{1'b0}});
 
   a_one_level :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mnt_en));
@@ -46,8 +45,8 @@ bind hbd_tree_lane hbd_tree_lane_checker #(
     .DEPTH   (DEPTH)
 ) u_hbd_tree_lane_checker (
     .clk    (clk),
-    .rst_n  (hbd_scorer.rst_n),
-    .ln_read(ln_read),
-    .mnt_en (mnt_en),
-    .mnt_we (mnt_we)
+    .rst_n  (rst_n),
+    .ln_read(ln_read_s0),
+    .mnt_en (mnt_en_s0),
+    .mnt_we (mnt_we_s0)
 );
