@@ -167,6 +167,17 @@ slot of the current tile to all lanes each cycle, so a tile takes
 ``SLOTS = TREES / LANES`` cycles, and hands the tile's vector to the ensemble
 with the last slot.
 
+Every lane registers its own copy of each level's read enable and {bank,
+slot} prefix, and of the maintenance request, in the cycle before the access.
+The scorer drives these copies from the stage before the read, so the lane
+pipeline is no longer than with shared signals. ``hbd_tree_lane`` carries the
+``keep_hierarchy`` attribute, because synthesis otherwise merges the sixteen
+identical copies into one gate per bit that drives the memories of every
+lane. The lanes also zero the leaves and drop the ECC events of a frame
+without a bank. The tile's vector is kept in one register per level group
+(a plain register chain, never an array), and group d's register feeds the
+feature select of every lane.
+
 The model store reaches the lane memories through one maintenance port
 (``mnt_req_*``): a write stores four code words into the four lanes of one
 group at one level and address (the loader writes a beat this way, and the
@@ -202,6 +213,10 @@ its bank starts loading.
      - two 54 x 128 halves (9 records of 12 stored beats, even and odd beats apart)
      - 2
      - fakeregfile 128x64 tiles
+   * - band accumulators
+     - 8 x about 600 bits
+     - 1
+     - flops
 
 Beats 12 to 15 of a record are always zero and are not stored. Splitting the
 even and odd beats lets a record enter the buffer in six cycles, so a frame
@@ -211,10 +226,6 @@ The RAM wrappers pick each array's shape by the smallest footprint including
 the placement halo, which puts the middle node levels on tiles of the 128x64
 register file rather than on one 2048x39 SRAM each. That is about 2.4 times
 less area per lane at the cost of about 300 macros in the default build.
-   * - band accumulators
-     - 8 x about 600 bits
-     - 1
-     - flops
 
 Latency budget
 --------------
