@@ -25,6 +25,11 @@ module hbd_scorer_checker #(
     sc_slot_q,
     sc_read,
     sc_read_next,
+    lane_first_read,
+    lane_last_read,
+    lane_prefix,
+    sc_root_prefix,
+    sc_leaf_prefix,
     sc_vec_load,
     sc_tag1_tile,
     mnt_req_valid,
@@ -74,6 +79,11 @@ module hbd_scorer_checker #(
   input [SLOT_W-1:0] sc_slot_q;
   input [LEVELS-1:0] sc_read;
   input [LEVELS-1:0] sc_read_next;
+  input [LEVELS-1:0] lane_first_read;
+  input [LEVELS-1:0] lane_last_read;
+  input [LEVELS*(SLOT_W+1)-1:0] lane_prefix;
+  input [SLOT_W:0] sc_root_prefix;
+  input [SLOT_W:0] sc_leaf_prefix;
   input [LEVELS-1:0] sc_vec_load;
   input [TILE_IDX_W-1:0] sc_tag1_tile;
   input mnt_req_valid;
@@ -204,6 +214,21 @@ module hbd_scorer_checker #(
     end
   endgenerate
 
+  // LANE COPIES
+  a_lane_first_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_first_read == sc_read);
+
+  a_lane_last_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_last_read == sc_read);
+
+  a_lane_root_prefix :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_read[0] |-> lane_prefix[0+:SLOT_W+1] == sc_root_prefix);
+
+  a_lane_leaf_prefix :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_read[DEPTH] |-> lane_prefix[DEPTH*(SLOT_W+1)+:SLOT_W+1] == sc_leaf_prefix);
+
   a_mnt_level :
   assert property (@(posedge clk) disable iff (!rst_n) mnt_req_valid |-> mnt_req_level <= DEPTH);
 
@@ -318,6 +343,11 @@ bind hbd_scorer hbd_scorer_checker #(
     .sc_slot_q      (sc_slot_q),
     .sc_read        (sc_read),
     .sc_read_next   (sc_read_next),
+    .lane_first_read(g_lane[0].u_lane.ln_read_s0),
+    .lane_last_read (g_lane[LANES-1].u_lane.ln_read_s0),
+    .lane_prefix    (g_lane[LANES-1].u_lane.ln_prefix_s0),
+    .sc_root_prefix ({sc_tag_s[0][TAG_BANK], sc_tag_s[0][TAG_SLOT_LSB+:SLOT_W]}),
+    .sc_leaf_prefix ({sc_tag_s[3*DEPTH][TAG_BANK], sc_tag_s[3*DEPTH][TAG_SLOT_LSB+:SLOT_W]}),
     .sc_vec_load    (sc_vec_load),
     .sc_tag1_tile   (sc_tag_s[1][TAG_TILE_LSB+:TILE_IDX_W]),
     .mnt_req_valid  (mnt_req_valid),
