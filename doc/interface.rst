@@ -451,21 +451,25 @@ its own included, are hits. Only accepted pixel frames drive ``trigger_o``.
 Injected frames are decided the same way, and their trigger flag appears in
 the record only.
 
-The trigger unit times each accepted pixel frame from its last beat and takes
-the first decision of a pixel frame that arrives while that frame waits. An
-injected frame's decision is never taken, even when it arrives while a pixel
-frame waits for edge e0 + L, so the pin follows the pixel frame's own
-decision.
+The trigger unit times each accepted pixel frame from its last beat. It
+keeps that frame's number and takes a decision only when it is a pixel
+frame's decision, it arrives while the frame waits for edge e0 + L, and its
+frame number equals the waiting frame's number. Every other decision is
+ignored by the trigger unit. An injected frame's decision is therefore never
+taken, even when it arrives while a pixel frame waits, so the pin follows the
+pixel frame's own decision.
 
 The latency budget makes every pixel decision arrive in time, and a checker
 asserts it in simulation. If a pixel frame's decision has nevertheless not
 arrived in time to set ``trigger_o`` at edge e0 + L, the pin stays low for
 that frame, ``STATUS.TRIG_LATE`` is set, ``CNT_TRIG_LATE`` counts the frame
-and ``IRQ_TRIG_LATE`` is raised. The late decision is dropped when it
-arrives before the next accepted pixel frame's last beat. One that arrives
-later is taken for that next frame, because the trigger unit does not know
-which frame a decision belongs to. ``STATUS.TRIG_LATE`` stays set until
-``CTRL.CNT_CLR``.
+and ``IRQ_TRIG_LATE`` is raised. The late decision is dropped whenever it
+arrives, also after the next accepted pixel frame's last beat, because its
+frame number differs from the number of any later frame. It never sets the pin
+for another frame. ``STATUS.TRIG_LATE`` stays set until ``CTRL.CNT_CLR``.
+
+Frame numbers are compared in all 32 bits, so a decision could only be taken
+for a wrong frame 2^32 frame starts after its own.
 
 Model store
 -----------
@@ -494,14 +498,40 @@ RETIRING (4), shown in ``STATUS``. Both are EMPTY after reset.
 - ``MODEL_IDn`` reads the model ID of a READY, LIVE or RETIRING bank and 0
   while the bank is EMPTY or LOADING.
 
-The scrubber reads one stored word every ``SCRUB_INTERVAL`` cycles (0 stops it)
-in cycles the lanes leave free, walking every word of each bank that is READY,
-LIVE or RETIRING. A correctable word is rewritten, and it is counted in
-``CNT_ECC_CORR`` when the rewrite is made. A load that starts into the bank
-before the rewrite is made, or in the same cycle, drops the rewrite, which is
-then not counted, so the loader owns the bank from its first cycle. A bank
-that becomes EMPTY before the rewrite drops it the same way. An
-uncorrectable word found by the scrubber or by a tree evaluation is counted in
+The scrubber walks every word of each bank that is READY, LIVE or RETIRING,
+which we call a scrubbed bank. A bank holds W = ``TREES`` * (2^(``DEPTH``+1) - 1)
+words (1,984 at the small build), and the walk visits them in the order of the
+image's tree words. After a bank's last word the walk goes on at word 0 of
+the other bank when that bank is scrubbed, and at word 0 of the same bank
+otherwise. In a cycle in which the walk's bank is not scrubbed, the walk moves
+to word 0 of the other bank.
+
+The scrubber reads the walk's next word in the first cycle in which all of
+these hold:
+
+- ``SCRUB_INT`` is not 0 and at least ``SCRUB_INT`` cycles have passed since
+  its previous read (0 stops the scrubber);
+- the walk's bank is scrubbed and no load starts into it in that cycle;
+- no rewrite of its own is waiting;
+- no tree evaluation and no loader write uses the word's memory in that cycle.
+
+Reads are pipelined, so with no tree evaluation, no load and no correctable
+word they are exactly ``SCRUB_INT`` cycles apart for every interval from 1,
+and a pass over S scrubbed banks takes S * W * ``SCRUB_INT`` cycles (3,968
+cycles for both banks at the small build and an interval of 1).
+
+A correctable word is rewritten with its corrected code word. The rewrite
+goes ahead of the scrubber's next read and is made 5 cycles after the read
+when no tree evaluation or loader write meets it. It delays the reads after it
+by at most one cycle. The word is counted in ``CNT_ECC_CORR`` when the rewrite
+is made. A load that starts into the bank before the rewrite is made, or in
+the same cycle, drops the rewrite, which is then not counted, so the loader
+owns the bank from its first cycle. A bank that becomes EMPTY before the
+rewrite drops it the same way. A word read from a bank that stops being
+scrubbed or starts loading before the read's result is checked is not
+reported at all.
+
+An uncorrectable word found by the scrubber or by a tree evaluation is counted in
 ``CNT_ECC_UNCORR`` and sets the bank's sticky corrupt bit, which only a
 successful load into that bank clears. Lane corrections are counted once per
 tree evaluation that corrected at least one word. Tree evaluations of a frame
@@ -789,7 +819,7 @@ field.
      - SCRUB_INT
      - RW
      - 0
-     - 23:0 cycles per word, 0 off
+     - 23:0 cycles between scrub reads, 0 off
    * - 0x09C
      - ECC_INJ
      - RW
@@ -964,13 +994,15 @@ below means that edge is also the one that transfers the named beat.
    * - ``CTRL.CNT_CLR`` and a counted event
      - The counter reads 1 after the clear.
    * - Scrub access and a loader write
-     - They never meet on a bank, because the scrubber only visits banks that are READY, LIVE or RETIRING and the loader only writes a LOADING bank. A scrub rewrite whose bank starts loading before it is made, or in the same cycle, is dropped and not counted. On the shared memory port a tree evaluation goes first, then the loader, then the scrubber.
+     - They never meet on a bank, because the scrubber only visits banks that are READY, LIVE or RETIRING and the loader only writes a LOADING bank. A scrub rewrite whose bank starts loading before it is made, or in the same cycle, is dropped and not counted. On the shared memory port a tree evaluation goes first, then the loader, then a scrub rewrite, then a scrub read.
    * - Uncorrectable word found in a READY bank and a swap
      - The find goes first. The bank becomes EMPTY, the swap is not taken and stays pending, and the frame keeps the LIVE bank it would have had without the request.
    * - Uncorrectable word found in a READY bank and ``CTRL.LOAD``
      - The bank becomes EMPTY first, and the load picks its target from the bank states after that. A successful load into the bank clears its corrupt bit.
    * - Injected decision while a pixel frame waits for its trigger time
      - The injected decision is not taken. The pin follows the pixel frame's decision.
+   * - Late pixel decision while the next pixel frame waits for its trigger time
+     - The late decision is not taken, because its frame number differs from the waiting frame's. The waiting frame takes only its own decision, and the late frame has already been reported by ``STATUS.TRIG_LATE``.
    * - Load and injection reads
      - Both share the read master. Their bursts interleave in a free order, and each sees its own data in order.
    * - ``CTRL.HIST_CLR`` during a frame
