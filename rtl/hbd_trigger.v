@@ -9,9 +9,11 @@ module hbd_trigger #(
     clk,
     rst_n,
     ing_last_beat,
+    ing_frame,
     dec_valid,
     dec_trigger,
     dec_injected,
+    dec_frame,
     dec_trig_width,
     trigger_o,
     ev_trigger,
@@ -31,9 +33,11 @@ module hbd_trigger #(
   input clk;
   input rst_n;
   input ing_last_beat;
+  input [31:0] ing_frame;  // number of the frame whose last beat this is
   input dec_valid;
   input dec_trigger;
   input dec_injected;
+  input [31:0] dec_frame;
   input [7:0] dec_trig_width;
   output trigger_o;
   output ev_trigger;
@@ -41,23 +45,28 @@ module hbd_trigger #(
 
   // TIMER
   // Frames are longer than LATENCY, so one timer covers every frame.
-  reg                trg_active_q;
-  reg  [TIMER_W-1:0] trg_count_q;  // edges left until the pin is set
-  reg                trg_decided_q;
-  reg                trg_fire_q;
-  reg  [        7:0] trg_width_q;
+  reg trg_active_q;
+  reg [TIMER_W-1:0] trg_count_q;  // edges left until the pin is set
+  reg [31:0] trg_frame_q;
+  reg trg_decided_q;
+  reg trg_fire_q;
+  reg [7:0] trg_width_q;
 
-  wire               trg_expire = trg_active_q && (trg_count_q == {TIMER_W{1'b0}});
-  wire               trg_take = dec_valid && !dec_injected && trg_active_q && !trg_decided_q;
+  wire trg_expire = trg_active_q && (trg_count_q == {TIMER_W{1'b0}});
+  // A late decision carries an older frame number and is never taken for
+  // the frame that is timed now.
+  wire trg_own = (dec_frame == trg_frame_q);
+  wire trg_take = dec_valid && !dec_injected && trg_active_q && !trg_decided_q && trg_own;
 
   // A decision that arrives in the expiry cycle itself is still used.
-  wire               trg_fire_now = trg_take ? dec_trigger : (trg_decided_q && trg_fire_q);
-  wire [        7:0] trg_width_now = trg_take ? dec_trig_width : trg_width_q;
+  wire trg_fire_now = trg_take ? dec_trigger : (trg_decided_q && trg_fire_q);
+  wire [7:0] trg_width_now = trg_take ? dec_trig_width : trg_width_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trg_active_q  <= 1'b0;
       trg_count_q   <= {TIMER_W{1'b0}};
+      trg_frame_q   <= 32'd0;
       trg_decided_q <= 1'b0;
       trg_fire_q    <= 1'b0;
       trg_width_q   <= 8'd0;
@@ -65,6 +74,7 @@ module hbd_trigger #(
       if (ing_last_beat) begin
         trg_active_q <= 1'b1;
         trg_count_q  <= TIMER_START;
+        trg_frame_q  <= ing_frame;
       end else if (trg_expire) begin
         trg_active_q <= 1'b0;
       end else if (trg_active_q) begin
@@ -86,9 +96,8 @@ module hbd_trigger #(
   reg [7:0] trg_left_q;  // edges left until the pin is cleared
   reg       trg_rise_q;
 
-  // A frame whose timer expires undecided is reported. Its decision is
-  // dropped when it comes before the next frame's last beat, but one that
-  // comes later is taken for that next frame.
+  // A frame whose timer expires undecided is reported, and its decision is
+  // dropped whenever it comes.
   reg       trg_late_q;
 
   always @(posedge clk or negedge rst_n) begin

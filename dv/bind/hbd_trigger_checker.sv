@@ -8,9 +8,11 @@ module hbd_trigger_checker #(
     clk,
     rst_n,
     ing_last_beat,
+    ing_frame,
     dec_valid,
     dec_trigger,
     dec_injected,
+    dec_frame,
     dec_trig_width,
     trigger_o,
     ev_trigger,
@@ -26,32 +28,38 @@ module hbd_trigger_checker #(
   input clk;
   input rst_n;
   input ing_last_beat;
+  input [31:0] ing_frame;
   input dec_valid;
   input dec_trigger;
   input dec_injected;
+  input [31:0] dec_frame;
   input [7:0] dec_trig_width;
   input trigger_o;
   input ev_trigger;
   input ev_trig_late;
 
   // CHECKER MODEL
-  // Cycles since the last ing_last_beat, whether that frame's decision has
-  // come and what it said, and the length of the current pulse. The next
+  // Cycles since the last ing_last_beat, whether that frame's own decision
+  // has come and what it said, and the length of the current pulse. The next
   // frame's decision can arrive while a pulse is still high, so the width is
   // kept from the rise.
-  reg  [31:0] chk_since_q;
-  reg         chk_timed_q;
-  reg         chk_decided_q;
-  reg         chk_fire_q;
-  reg  [ 7:0] chk_width_q;
-  reg  [ 7:0] chk_pulse_width_q;
-  reg  [ 8:0] chk_high_q;
+  reg [31:0] chk_since_q;
+  reg [31:0] chk_frame_q;
+  reg chk_timed_q;
+  reg chk_decided_q;
+  reg chk_fire_q;
+  reg [7:0] chk_width_q;
+  reg [7:0] chk_pulse_width_q;
+  reg [8:0] chk_high_q;
 
-  wire        chk_pixel_decision = dec_valid && !dec_injected;
+  wire chk_pixel_decision = dec_valid && !dec_injected;
+  wire        chk_own_decision = chk_pixel_decision && chk_timed_q && !chk_decided_q &&
+      (dec_frame == chk_frame_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_since_q   <= 32'hFFFF_FFFF;
+      chk_frame_q   <= 32'd0;
       chk_timed_q   <= 1'b0;
       chk_decided_q <= 1'b0;
       chk_fire_q    <= 1'b0;
@@ -61,12 +69,13 @@ module hbd_trigger_checker #(
     end else begin
       if (ing_last_beat) begin
         chk_since_q   <= 32'd1;
+        chk_frame_q   <= ing_frame;
         chk_timed_q   <= 1'b1;
         chk_decided_q <= 1'b0;
       end else begin
         if (chk_since_q != 32'hFFFF_FFFF) chk_since_q <= chk_since_q + 1'b1;
         if (chk_since_q == RISE_GAP - 1) chk_timed_q <= 1'b0;
-        if (chk_pixel_decision) begin
+        if (chk_own_decision) begin
           chk_decided_q <= 1'b1;
           chk_fire_q    <= dec_trigger;
           chk_width_q   <= dec_trig_width;
@@ -87,7 +96,11 @@ module hbd_trigger_checker #(
 
   a_decision_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_timed_q && chk_since_q == RISE_GAP - 1 |-> chk_decided_q || chk_pixel_decision);
+      chk_timed_q && chk_since_q == RISE_GAP - 1 |-> chk_decided_q || chk_own_decision);
+
+  a_decision_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_pixel_decision && chk_timed_q && !ing_last_beat |-> dec_frame == chk_frame_q);
 
   a_width_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -119,7 +132,7 @@ module hbd_trigger_checker #(
 
   // LATE DECISION REPORT
   wire chk_expired_undecided = chk_timed_q && chk_since_q == RISE_GAP - 1 && !chk_decided_q &&
-      !chk_pixel_decision;
+      !chk_own_decision;
 
   a_late_event :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> ev_trig_late == $past(
@@ -138,9 +151,11 @@ bind hbd_trigger hbd_trigger_checker #(
     .clk           (clk),
     .rst_n         (rst_n),
     .ing_last_beat (ing_last_beat),
+    .ing_frame     (ing_frame),
     .dec_valid     (dec_valid),
     .dec_trigger   (dec_trigger),
     .dec_injected  (dec_injected),
+    .dec_frame     (dec_frame),
     .dec_trig_width(dec_trig_width),
     .trigger_o     (trigger_o),
     .ev_trigger    (ev_trigger),

@@ -11,9 +11,11 @@ module hbd_trigger_formal #(
     clk,
     rst_n,
     ing_last_beat,
+    ing_frame,
     dec_valid,
     dec_trigger,
     dec_injected,
+    dec_frame,
     dec_trig_width
 );
 
@@ -33,9 +35,11 @@ module hbd_trigger_formal #(
   input clk;
   input rst_n;
   input ing_last_beat;
+  input [31:0] ing_frame;
   input dec_valid;
   input dec_trigger;
   input dec_injected;
+  input [31:0] dec_frame;
   input [7:0] dec_trig_width;
 
   wire trigger_o;
@@ -52,9 +56,11 @@ module hbd_trigger_formal #(
       .clk           (clk),
       .rst_n         (rst_n),
       .ing_last_beat (ing_last_beat),
+      .ing_frame     (ing_frame),
       .dec_valid     (dec_valid),
       .dec_trigger   (dec_trigger),
       .dec_injected  (dec_injected),
+      .dec_frame     (dec_frame),
       .dec_trig_width(dec_trig_width),
       .trigger_o     (trigger_o),
       .ev_trigger    (ev_trigger),
@@ -78,32 +84,39 @@ module hbd_trigger_formal #(
 
   // FRAME TRACKER
   // Samples since the last ing_last_beat (0 before the first one after
-  // reset, saturating past the rise) and the pixel decision taken since.
-  reg  [SINCE_W-1:0] fv_since_q;
-  reg                fv_decided_q;
-  reg                fv_fire_q;
-  reg  [        7:0] fv_width_q;
+  // reset, saturating past the rise), that frame's number and the first
+  // decision of that frame taken in its window. Decision frame numbers are
+  // free, so any other number stands for a stale decision.
+  reg [SINCE_W-1:0] fv_since_q;
+  reg [31:0] fv_frame_q;
+  reg fv_decided_q;
+  reg fv_fire_q;
+  reg [7:0] fv_width_q;
 
-  wire               fv_pixel_dec = dec_valid && !dec_injected;
-  wire               fv_timed = (fv_since_q != {SINCE_W{1'b0}}) && (fv_since_q < SINCE_RISE);
-  wire               fv_rise = (fv_since_q == SINCE_RISE) && fv_decided_q && fv_fire_q;
+  wire fv_pixel_dec = dec_valid && !dec_injected;
+  wire fv_timed = (fv_since_q != {SINCE_W{1'b0}}) && (fv_since_q < SINCE_RISE);
+  wire fv_own = (dec_frame == fv_frame_q);
+  wire fv_take = fv_pixel_dec && fv_timed && !fv_decided_q && !ing_last_beat && fv_own;
+  wire fv_rise = (fv_since_q == SINCE_RISE) && fv_decided_q && fv_fire_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fv_since_q   <= {SINCE_W{1'b0}};
+      fv_frame_q   <= 32'd0;
       fv_decided_q <= 1'b0;
       fv_fire_q    <= 1'b0;
       fv_width_q   <= 8'd0;
     end else begin
       if (ing_last_beat) begin
         fv_since_q <= {{(SINCE_W - 1) {1'b0}}, 1'b1};
+        fv_frame_q <= ing_frame;
       end else if (fv_since_q != {SINCE_W{1'b0}} && fv_since_q != SINCE_SAT) begin
         fv_since_q <= fv_since_q + 1'b1;
       end
 
       if (ing_last_beat) begin
         fv_decided_q <= 1'b0;
-      end else if (fv_pixel_dec) begin
+      end else if (fv_take) begin
         fv_decided_q <= 1'b1;
         fv_fire_q    <= dec_trigger;
         fv_width_q   <= dec_trig_width;
@@ -147,7 +160,7 @@ module hbd_trigger_formal #(
     if (!rst_n) begin
       fv_late_q <= 1'b0;
     end else begin
-      fv_late_q <= (fv_since_q == SINCE_LAST) && !fv_decided_q && !fv_pixel_dec;
+      fv_late_q <= (fv_since_q == SINCE_LAST) && !fv_decided_q && !fv_take;
     end
   end
 
@@ -166,27 +179,15 @@ module hbd_trigger_formal #(
   // ENVIRONMENT RULES
   // Frames are longer than L, so a last beat never meets a running timer.
   // A pixel decision comes once per timed frame, after its last beat and by
-  // the edge that sets the pin, with a legal width (1 to 255).
+  // the edge that sets the pin, with its frame's number and a legal width
+  // (1 to 255). With LATE_ENV set the decision rules are dropped, so
+  // decisions come at any time with any number. The pin must then still
+  // follow each frame's own timely decision and nothing else.
   wire fv_env_one_timer = !ing_last_beat || !fv_timed;
-  wire fv_env_timed = !fv_pixel_dec || (fv_timed && !fv_decided_q && !ing_last_beat);
-  wire fv_env_in_time = !(fv_since_q == SINCE_LAST) || fv_decided_q || fv_pixel_dec;
+  wire fv_env_timed = !fv_pixel_dec || fv_take;
+  wire fv_env_in_time = !(fv_since_q == SINCE_LAST) || fv_decided_q || fv_take;
   wire fv_env_width = !fv_pixel_dec || (dec_trig_width != 8'd0);
 
-  // Sticky record of a broken decision rule, mirroring the checker's
-  // a_decision_timed and a_decision_in_time.
-  reg  fv_broken_q;
-  wire fv_broken_now = !fv_env_timed || !fv_env_in_time;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fv_broken_q <= 1'b0;
-    end else if (fv_broken_now) begin
-      fv_broken_q <= 1'b1;
-    end
-  end
-
-  // With LATE_ENV set the decision rules are dropped. The pin must then still
-  // rise only at the fixed distance, and may leave its expected course only
-  // after a broken rule.
   always @* begin
     if (rst_n) begin
       assume (fv_env_one_timer);
@@ -203,12 +204,10 @@ module hbd_trigger_formal #(
     if (rst_n && REACH == 0) begin
       a_rise_distance : assert (!fv_pin_rise || (fv_since_q == SINCE_RISE));
       a_late_report : assert (ev_trig_late == fv_late_q);
+      a_pin : assert (trigger_o == fv_pin);
+      a_event : assert (ev_trigger == fv_rise);
       if (LATE_ENV == 0) begin
-        a_pin : assert (trigger_o == fv_pin);
-        a_event : assert (ev_trigger == fv_rise);
         a_never_late : assert (!ev_trig_late);
-      end else begin
-        a_pin_or_flagged : assert (fv_broken_q || fv_broken_now || (trigger_o == fv_pin));
       end
     end
   end
@@ -217,24 +216,22 @@ module hbd_trigger_formal #(
   // These tie the timer and pulse registers to the tracker, so that
   // k-induction closes at a small depth instead of the timer length.
   wire fv_pulse_on = fv_on_q && (fv_age_q < fv_pulse_width_q);
-  wire fv_in_step = !fv_broken_q || (LATE_ENV == 0);
   wire fv_same_decision = (u_dut.trg_fire_q == fv_fire_q) && (u_dut.trg_width_q == fv_width_q);
   wire [7:0] fv_left = fv_pulse_width_q - 8'd1 - fv_age_q;  // pulse edges left after this one
 
   always @* begin
     if (rst_n && REACH == 0) begin
       h_active : assert (u_dut.trg_active_q == fv_timed);
+      h_frame : assert (u_dut.trg_frame_q == fv_frame_q);
       h_count : assert (!fv_timed || (u_dut.trg_count_q == SINCE_LAST - fv_since_q));
       h_width : assert (!fv_decided_q || !fv_fire_q || (fv_width_q != 8'd0));
       h_decided_timed : assert (!fv_timed || (u_dut.trg_decided_q == fv_decided_q));
       h_late : assert (u_dut.trg_late_q == fv_late_q);
       h_age : assert (!fv_on_q || ((fv_age_q <= fv_pulse_width_q) && (fv_pulse_width_q != 8'd0)));
-      if (fv_in_step) begin
-        h_decided : assert (u_dut.trg_decided_q == fv_decided_q);
-        h_decision : assert (!fv_decided_q || fv_same_decision);
-        h_out : assert (fv_rise || (u_dut.trg_out_q == fv_pulse_on));
-        h_left : assert (!fv_pulse_on || fv_rise || (u_dut.trg_left_q == fv_left));
-      end
+      h_decided : assert (u_dut.trg_decided_q == fv_decided_q);
+      h_decision : assert (!fv_decided_q || fv_same_decision);
+      h_out : assert (fv_rise || (u_dut.trg_out_q == fv_pulse_on));
+      h_left : assert (!fv_pulse_on || fv_rise || (u_dut.trg_left_q == fv_left));
     end
   end
 
@@ -272,6 +269,12 @@ module hbd_trigger_formal #(
       4: begin
         fv_seen_now[0] = rst_n && (fv_since_q == SINCE_LAST) && !fv_decided_q && !fv_pixel_dec;
         fv_seen_now[1] = rst_n && fv_pixel_dec && !fv_timed && (fv_since_q != {SINCE_W{1'b0}});
+        fv_seen_now[2] = 1'b1;
+        fv_seen_now[3] = 1'b1;
+      end
+      5: begin
+        fv_seen_now[0] = rst_n && fv_timed && !fv_decided_q && fv_pixel_dec && !fv_own && dec_trigger;
+        fv_seen_now[1] = rst_n && (fv_since_q == SINCE_LAST) && !fv_decided_q && !fv_take;
         fv_seen_now[2] = 1'b1;
         fv_seen_now[3] = 1'b1;
       end

@@ -7,6 +7,7 @@ reach_pulse_small reach
 reach_overlap_small reach
 reach_quiet_small reach
 reach_late_small reach
+reach_stale_small reach
 
 [options]
 # k-induction closes at depth 4 with the harness invariants, so the proofs
@@ -33,6 +34,7 @@ reach_pulse_small: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=4 -G TR
 reach_overlap_small: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=4 -G TREES=64 -G DEPTH=4 -G REACH=2 --top hbd_trigger_formal hbd_trigger_formal.sv hbd_trigger.v
 reach_quiet_small: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=4 -G TREES=64 -G DEPTH=4 -G REACH=3 --top hbd_trigger_formal hbd_trigger_formal.sv hbd_trigger.v
 reach_late_small: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=4 -G TREES=64 -G DEPTH=4 -G LATE_ENV=1 -G REACH=4 --top hbd_trigger_formal hbd_trigger_formal.sv hbd_trigger.v
+reach_stale_small: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=4 -G TREES=64 -G DEPTH=4 -G LATE_ENV=1 -G REACH=5 --top hbd_trigger_formal hbd_trigger_formal.sv hbd_trigger.v
 prep -top hbd_trigger_formal
 
 [files]

@@ -65,7 +65,7 @@ run() {
       check "$([ "$1" = "$2" ] && [ "$3" = 0 ] && echo ok)" \
         "$scenario: $1 late reports, $2 expected, $3 on the wrong edge"
       case $scenario in
-        late | missing)
+        late | missing | stale)
           check "$([ "$2" -gt 0 ] && [ "$4" = 0 ] && echo ok)" \
             "$scenario: $2 late frames expected, $4 pin mismatches"
           ;;
@@ -97,6 +97,7 @@ run missing "a_decision_in_time=6" ""
 run late "a_decision_in_time=6 a_decision_timed=6" ""
 run early "a_decision_timed=6" ""
 run double "a_decision_timed=6" ""
+run stale "a_decision_in_time=6 a_decision_frame=6" "a_decision_timed"
 run short_frame "a_one_timer=6" ""
 run zero_width "a_width_legal=6" "a_pulse_not_long a_pulse_width"
 

@@ -24,11 +24,13 @@ module tb_trigger #(
   always @(posedge clk) cycle <= cycle + 1;
 
   // DUT
-  logic       ing_last_beat = 1'b0;
-  logic       dec_valid = 1'b0;
+  logic        ing_last_beat = 1'b0;
+  logic [31:0] ing_frame = 32'd0;
+  logic        dec_valid = 1'b0;
   logic       dec_trigger = 1'b0;
-  logic       dec_injected = 1'b0;
-  logic [7:0] dec_trig_width = 8'd0;
+  logic        dec_injected = 1'b0;
+  logic [31:0] dec_frame = 32'd0;
+  logic [ 7:0] dec_trig_width = 8'd0;
   logic       trigger_o;
   logic       ev_trigger;
   logic       ev_trig_late;
@@ -43,9 +45,11 @@ module tb_trigger #(
       .clk           (clk),
       .rst_n         (rst_n),
       .ing_last_beat (ing_last_beat),
+      .ing_frame     (ing_frame),
       .dec_valid     (dec_valid),
       .dec_trigger   (dec_trigger),
       .dec_injected  (dec_injected),
+      .dec_frame     (dec_frame),
       .dec_trig_width(dec_trig_width),
       .trigger_o     (trigger_o),
       .ev_trigger    (ev_trigger),
@@ -77,21 +81,35 @@ module tb_trigger #(
   // SCHEDULE
   // Every event is keyed by the sample edge at which the DUT sees it.
   typedef struct {
-    bit       injected;
-    bit       trigger;
-    bit [7:0] width;
+    bit        injected;
+    bit        trigger;
+    bit [7:0]  width;
+    bit [31:0] frame;
   } decision_t;
 
-  bit last_beat_at[longint];
+  bit [31:0] last_beat_at[longint];  // frame number of the last beat
+  bit late_at[longint];
   decision_t decision_at[longint];
   bit high_at[longint];
   bit rise_at[longint];
   longint reset_at;
+  longint stale_from;
+  longint stale_to;
   longint end_at;
   int pulses = 0;
   int late_decisions = 0;
   int injected_after = 0;
   int injected_before = 0;
+  int stale_kinds[4] = '{0, 0, 0, 0};
+
+  // Frame numbers start close to the wrap, and skipped numbers stand for
+  // discarded and injected frames.
+  bit [31:0] number = 32'hFFFF_FF00 + 32'(SEED);
+
+  function automatic bit [31:0] next_number();
+    number += (urand(4) == 0) ? 32'(2 + urand(3)) : 32'd1;
+    return number;
+  endfunction
 
   task automatic plan();
     longint beat = 20;
@@ -99,7 +117,7 @@ module tb_trigger #(
     int offset;
     decision_t decision;
     for (int frame = 0; frame < FRAMES; frame++) begin
-      last_beat_at[beat] = 1'b1;
+      last_beat_at[beat] = next_number();
 
       // The decision comes at any edge up to the one that sets the pin.
       case (urand(6))
@@ -109,6 +127,7 @@ module tb_trigger #(
       endcase
       if (offset == RISE - 1) late_decisions++;
       decision.injected = 1'b0;
+      decision.frame = number;
       decision.trigger = (urand(5) < 3);
       case (urand(8))
         0: decision.width = 8'd1;
@@ -134,6 +153,7 @@ module tb_trigger #(
           decision.injected = 1'b1;
           decision.trigger = urand(2);
           decision.width = 8'(urand(256));
+          decision.frame = (urand(2) == 0) ? number : 32'(urand(1 << 30));
           decision_at[when] = decision;
         end
       end
@@ -149,8 +169,10 @@ module tb_trigger #(
       decision_t injected;
       int pixel_at;
       int injected_at;
-      last_beat_at[beat] = 1'b1;
+      last_beat_at[beat] = next_number();
       pixel.injected = 1'b0;
+      pixel.frame = number;
+      injected.frame = number;
       pixel.trigger = frame[0];
       pixel.width = 8'(1 + urand(255));
       injected.injected = 1'b1;
@@ -174,6 +196,65 @@ module tb_trigger #(
       end
       beat += LATENCY + 1 + urand(300);
     end
+
+    // Directed stale decisions: frame a gets no decision in time, and its
+    // decision, which would raise the pin, arrives after the last beat of
+    // frame b. It must never be taken for b. Kind 0 comes before b's own
+    // decision, 1 after it, 2 with b undecided at b's last decision edge
+    // and 3 with b undecided at b's last beat edge.
+    stale_from = beat;
+    for (int pair = 0; pair < 48; pair++) begin
+      decision_t stale;
+      decision_t own;
+      longint beat_b;
+      int kind = pair % 4;
+      int stale_at;
+      int own_at;
+      last_beat_at[beat] = next_number();
+      late_at[beat+RISE] = 1'b1;
+      stale.injected = 1'b0;
+      stale.trigger = 1'b1;
+      stale.width = 8'(1 + urand(255));
+      stale.frame = number;
+      beat_b = beat + LATENCY + 1 + urand(200);
+      last_beat_at[beat_b] = next_number();
+      own.injected = 1'b0;
+      own.trigger = urand(2);
+      own.width = 8'(1 + urand(255));
+      own.frame = number;
+      case (kind)
+        0: begin
+          stale_at = 1 + urand(RISE / 2);
+          own_at = stale_at + 1 + urand(RISE - 2 - stale_at);
+        end
+        1: begin
+          own_at = 1 + urand(RISE / 2);
+          stale_at = own_at + 1 + urand(RISE - 2 - own_at);
+        end
+        2: begin
+          stale_at = RISE - 1;
+          own_at = 0;
+        end
+        default: begin
+          stale_at = 0;
+          own_at = 0;
+        end
+      endcase
+      stale_kinds[kind]++;
+      decision_at[beat_b+stale_at] = stale;
+      if (own_at != 0) begin
+        decision_at[beat_b+own_at] = own;
+        if (own.trigger) begin
+          pulses++;
+          rise_at[beat_b+RISE] = 1'b1;
+          for (int i = 0; i < int'(own.width); i++) high_at[beat_b+RISE+i] = 1'b1;
+        end
+      end else begin
+        late_at[beat_b+RISE] = 1'b1;
+      end
+      beat = beat_b + LATENCY + 1 + urand(300);
+    end
+    stale_to = beat;
     end_at = beat + RISE + 300;
   endtask
 
@@ -188,15 +269,26 @@ module tb_trigger #(
       @(negedge clk);
       next = cycle + 1;
       ing_last_beat = last_beat_at.exists(next);
+      ing_frame = ing_last_beat ? last_beat_at[next] : 32'(urand(1 << 30));
       dec_valid = decision_at.exists(next);
       if (dec_valid) begin
         dec_injected   = decision_at[next].injected;
         dec_trigger    = decision_at[next].trigger;
         dec_trig_width = decision_at[next].width;
+        dec_frame      = decision_at[next].frame;
       end else begin
         dec_injected   = urand(2);
         dec_trigger    = urand(2);
         dec_trig_width = 8'(urand(256));
+        dec_frame      = 32'(urand(1 << 30));
+      end
+      // The stale frames break the checker's decision rules on purpose, and
+      // $assertoff acts on every assertion in this simulator, so the checker
+      // is off for them and the pin is checked here alone.
+      if (next == stale_from) begin
+        $assertoff;
+      end else if (next == stale_to) begin
+        $asserton;
       end
       if (next == reset_at) begin
         rst_n = 1'b0;
@@ -207,6 +299,10 @@ module tb_trigger #(
     check(pulses > 0 && late_decisions > 0, "schedule has pulses and deadline decisions");
     check(injected_after > 0 && injected_before > 0,
           "schedule has injected decisions after and before a waiting pixel decision");
+    foreach (stale_kinds[kind]) begin
+      check(stale_kinds[kind] > 0, $sformatf("schedule has stale decisions of kind %0d", kind));
+    end
+    check(number < 32'h0000_1000, "frame numbers wrapped");
     $display("latency %0d: %0d pulses, %0d decisions at the deadline", LATENCY, pulses,
              late_decisions);
     $display("%0d passed, %0d failed", passed, failed);
@@ -221,7 +317,7 @@ module tb_trigger #(
     if (now > 20) begin
       check(trigger_o == high_at.exists(now), $sformatf("trigger_o %0d", trigger_o));
       check(ev_trigger == rise_at.exists(now), $sformatf("ev_trigger %0d", ev_trigger));
-      check(ev_trig_late == 1'b0, "no late report while every decision is in time");
+      check(ev_trig_late == late_at.exists(now), $sformatf("ev_trig_late %0d", ev_trig_late));
     end
   end
 

@@ -26,11 +26,13 @@ module tb_trigger_env;
 
   // DUT
   logic       rst_n = 1'b1;
-  logic       ing_last_beat = 1'b0;
-  logic       dec_valid = 1'b0;
+  logic        ing_last_beat = 1'b0;
+  logic [31:0] ing_frame = 32'd0;
+  logic        dec_valid = 1'b0;
   logic       dec_trigger = 1'b0;
-  logic       dec_injected = 1'b0;
-  logic [7:0] dec_trig_width = 8'd0;
+  logic        dec_injected = 1'b0;
+  logic [31:0] dec_frame = 32'd0;
+  logic [ 7:0] dec_trig_width = 8'd0;
   logic       trigger_o;
   logic       ev_trigger;
   logic       ev_trig_late;
@@ -45,9 +47,11 @@ module tb_trigger_env;
       .clk           (clk),
       .rst_n         (rst_n),
       .ing_last_beat (ing_last_beat),
+      .ing_frame     (ing_frame),
       .dec_valid     (dec_valid),
       .dec_trigger   (dec_trigger),
       .dec_injected  (dec_injected),
+      .dec_frame     (dec_frame),
       .dec_trig_width(dec_trig_width),
       .trigger_o     (trigger_o),
       .ev_trigger    (ev_trigger),
@@ -72,6 +76,14 @@ module tb_trigger_env;
   // Edge numbers at which a late report is due, one after each undecided
   // expiry of a timed frame
   bit    late_due[longint];
+
+  // Frame numbers, and a stale decision held back for the next frame
+  logic  [31:0] frame_number = 32'd0;
+  bit           stale_held = 1'b0;
+  bit           stale_fire;
+  logic  [ 7:0] stale_width;
+  logic  [31:0] stale_frame;
+  int           stale_sent = 0;
 
   // COVERAGE COUNTS
   int    n_rise = 0;
@@ -126,7 +138,8 @@ module tb_trigger_env;
   // decision must leave the pin low.
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (scenario == "normal" || scenario == "late" || scenario == "missing") begin
+    if (scenario == "normal" || scenario == "late" || scenario == "missing" ||
+        scenario == "stale") begin
       if (!rst_n) begin
         if (trigger_o !== 1'b0 || ev_trigger !== 1'b0) begin
           pin_errors++;
@@ -159,9 +172,11 @@ module tb_trigger_env;
 
   task automatic idle_inputs();
     ing_last_beat  = 1'b0;
+    ing_frame      = 32'($urandom());
     dec_valid      = 1'b0;
     dec_trigger    = 1'b0;
     dec_injected   = 1'b0;
+    dec_frame      = 32'($urandom());
     dec_trig_width = 8'd0;
   endtask
 
@@ -182,6 +197,7 @@ module tb_trigger_env;
       dec_injected   = 1'b1;
       dec_trigger    = 1'($urandom_range(0, 1));
       dec_trig_width = 8'($urandom_range(0, 255));
+      if ($urandom_range(0, 1) == 0) dec_frame = frame_number;
       if (timed) n_injected_timed++;
     end
   endtask
@@ -203,6 +219,7 @@ module tb_trigger_env;
     int           dec_at;
     int           gap;
     int           reset_at;
+    int           stale_at;
     bit           fire;
     logic   [7:0] width;
     int           r;
@@ -233,10 +250,18 @@ module tb_trigger_env;
     end
     if (fault == "double") gap = RISE_GAP + 10 + $urandom_range(0, 100);
     if (fault == "short_frame") gap = $urandom_range(RISE_GAP / 2, RISE_GAP - 1);
+    if (fault == "stale") gap = RISE_GAP + 10 + $urandom_range(0, 300);
+
+    // A stale decision of the previous frame arrives inside this frame's
+    // window, before or after this frame's own decision.
+    stale_at = 0;
+    if (stale_held) begin
+      do stale_at = $urandom_range(1, RISE_GAP - 1); while (stale_at == dec_at);
+    end
 
     // an occasional reset inside the timer or inside the pulse
     reset_at = 0;
-    if (fault == "" && $urandom_range(0, 19) == 0) begin
+    if (fault == "" && !stale_held && $urandom_range(0, 19) == 0) begin
       if (fire && gap > RISE_GAP + 1 && $urandom_range(0, 1) == 0) begin
         reset_at = RISE_GAP + $urandom_range(0, int'(width) - 1);
         if (reset_at >= gap) reset_at = gap - 1;
@@ -247,18 +272,21 @@ module tb_trigger_env;
 
     // The timer expires undecided when the decision is missing or late and
     // no reset falls inside the frame.
-    if ((fault == "missing" || fault == "late") && reset_at == 0) begin
+    if ((fault == "missing" || fault == "late" || fault == "stale") && reset_at == 0) begin
       late_due[cycle+longint'(RISE_GAP)] = 1'b1;
       late_expected++;
     end
 
     frame_clean = 1'b1;
+    frame_number += 32'($urandom_range(1, 3));
     idle_inputs();
     ing_last_beat = 1'b1;
+    ing_frame = frame_number;
     if (fault == "early") begin
       dec_valid      = 1'b1;
       dec_trigger    = fire;
       dec_trig_width = width;
+      dec_frame      = frame_number;
     end else begin
       maybe_injected(1'b0);
     end
@@ -273,10 +301,19 @@ module tb_trigger_env;
         apply_reset($urandom_range(1, 4));
         break;
       end
-      if ((k == dec_at && fault != "missing") || (fault == "double" && k == dec_at + 1)) begin
+      if (k == stale_at) begin
+        dec_valid      = 1'b1;
+        dec_trigger    = stale_fire;
+        dec_trig_width = stale_width;
+        dec_frame      = stale_frame;
+        stale_held     = 1'b0;
+        stale_sent++;
+      end else if ((k == dec_at && fault != "missing" && fault != "stale") ||
+          (fault == "double" && k == dec_at + 1)) begin
         dec_valid      = 1'b1;
         dec_trigger    = fire;
         dec_trig_width = width;
+        dec_frame      = frame_number;
         if (k == dec_at && fault == "") begin
           if (k == RISE_GAP - 1) n_at_expiry++;
           if (k == 1) n_at_first++;
@@ -290,6 +327,15 @@ module tb_trigger_env;
         maybe_injected(k < RISE_GAP);
       end
       step();
+    end
+
+    // The stale frame's decision would raise the pin, and it is held for
+    // the next frame.
+    if (fault == "stale") begin
+      stale_held  = 1'b1;
+      stale_fire  = 1'b1;
+      stale_width = pick_width();
+      stale_frame = frame_number;
     end
 
     if (frame_clean) frames_ok++;
@@ -377,6 +423,7 @@ module tb_trigger_env;
       end
       idle_inputs();
       repeat (RISE_GAP + 300) step();
+      if (scenario == "stale" && stale_sent != fault_frames) fault_frames = 0;
       $display("tb_trigger_env: faults injected=%0d", fault_frames);
       $display("tb_trigger_env: late reports=%0d expected=%0d mismatches=%0d pin errors=%0d",
                late_events, late_expected, late_errors, pin_errors);
