@@ -573,6 +573,10 @@ module hbd_top #(
   );
 
   // TRIGGER
+  // The ingress still holds the accepted frame's context at its last beat,
+  // because the next frame's context follows its own tuser beat by three
+  // cycles. The frame result leaves the ensemble with the decision, so its
+  // frame number names the decided frame.
   hbd_trigger #(
       .PIXEL_W (PIXEL_W),
       .TILE_MAX(TILE_MAX),
@@ -583,9 +587,11 @@ module hbd_top #(
       .clk(clk),
       .rst_n(rst_sync_n),
       .ing_last_beat(ing_last_beat),
+      .ing_frame(ing_ctx[CTX_FRAME_LSB+:32]),
       .dec_valid(dec_valid),
       .dec_trigger(dec_trigger),
       .dec_injected(dec_injected),
+      .dec_frame(er_data[ER_FRAME_LSB+:32]),
       .dec_trig_width(dec_trig_width),
       .trigger_o(trigger_o),
       .ev_trigger(ev_trigger),
