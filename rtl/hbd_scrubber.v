@@ -1,4 +1,4 @@
-// Background scrubber for the lane memories of scrubbed model banks.
+// Pipelined background scrubber for the lane memories of scrubbed model banks.
 module hbd_scrubber #(
     parameter PIXEL_W  = 16,
     parameter TILE_MAX = 512,
@@ -64,11 +64,21 @@ module hbd_scrubber #(
   localparam [LEVEL_W-1:0] LEVEL_LAST = DEPTH_INT[LEVEL_W-1:0];
   localparam [23:0] ELAPSED_MAX = 24'hFF_FFFF;
 
-  localparam [2:0] S_IDLE = 3'd0;
-  localparam [2:0] S_READ = 3'd1;
-  localparam [2:0] S_WAIT = 3'd2;
-  localparam [2:0] S_CHECK = 3'd3;
-  localparam [2:0] S_WRITE = 3'd4;
+  // Read-modify-writes open at once. The port's read latency is 3 cycles and
+  // a word stays open 4 cycles after its read, so 6 keeps one read a cycle
+  // going with a cycle to spare.
+  localparam integer OPS = 6;
+  localparam integer OPS_W = 3;
+  localparam integer OPS_LAST_INT = OPS - 1;
+  localparam [OPS_W-1:0] OPS_FULL = OPS[OPS_W-1:0];
+  localparam [OPS_W-1:0] OPS_LAST = OPS_LAST_INT[OPS_W-1:0];
+
+  // Word tag: {bank, level, lane, address}
+  localparam integer TAG_ADDR_LSB = 0;
+  localparam integer TAG_LANE_LSB = TAG_ADDR_LSB + MEM_AW;
+  localparam integer TAG_LEVEL_LSB = TAG_LANE_LSB + LANE_W;
+  localparam integer TAG_BANK = TAG_LEVEL_LSB + LEVEL_W;
+  localparam integer TAG_W = TAG_BANK + 1;
 
   function scrubbed;
     input [2:0] state;
@@ -77,28 +87,50 @@ module hbd_scrubber #(
     end
   endfunction
 
+  // BANK CANCEL
+  // A load start into a bank or a bank that is not scrubbed cancels every
+  // open word of that bank, so the loader owns the bank from its first cycle.
+  wire [1:0] bank_scrubbed;
+  wire [1:0] cancel;
+
+  assign bank_scrubbed[0] = scrubbed(bank0_state);
+  assign bank_scrubbed[1] = scrubbed(bank1_state);
+  assign cancel = load_start | ~bank_scrubbed;
+
   // WALK POSITION
   // Lane fastest, then slot, node and level, then the other bank.
-  reg                walk_bank_q;
-  reg  [LEVEL_W-1:0] walk_level_q;
-  reg  [  DEPTH-1:0] walk_node_q;
-  reg  [  DEPTH-1:0] walk_node_max_q;
-  reg  [ SLOT_W-1:0] walk_slot_q;
-  reg  [ LANE_W-1:0] walk_lane_q;
-  reg  [       23:0] elapsed_q;
-  reg  [        2:0] state_q;
+  reg walk_bank_q;
+  reg [LEVEL_W-1:0] walk_level_q;
+  reg [DEPTH-1:0] walk_node_q;
+  reg [DEPTH-1:0] walk_node_max_q;
+  reg [SLOT_W-1:0] walk_slot_q;
+  reg [LANE_W-1:0] walk_lane_q;
+  reg [23:0] elapsed_q;
 
-  wire [        2:0] walk_bank_state = walk_bank_q ? bank1_state : bank0_state;
-  wire               tick = (interval != 24'd0) && (elapsed_q >= interval);
-  wire               idle = (state_q == S_IDLE);
-  wire               latch = idle && tick && scrubbed(walk_bank_state);
-  wire               skip_bank = idle && tick && !scrubbed(walk_bank_state);
+  wire lane_last = (walk_lane_q == LANE_LAST);
+  wire slot_last = (walk_slot_q == SLOT_LAST);
+  wire node_last = (walk_node_q == walk_node_max_q);
+  wire level_last = (walk_level_q == LEVEL_LAST);
+  wire bank_end = lane_last && slot_last && node_last && level_last;
+  wire walk_skip = !bank_scrubbed[walk_bank_q];
+  wire other_scrubbed = bank_scrubbed[!walk_bank_q];
 
-  wire               lane_last = (walk_lane_q == LANE_LAST);
-  wire               slot_last = (walk_slot_q == SLOT_LAST);
-  wire               node_last = (walk_node_q == walk_node_max_q);
-  wire               level_last = (walk_level_q == LEVEL_LAST);
-  wire               bank_end = lane_last && slot_last && node_last && level_last;
+  wire [MEM_AW-1:0] walk_bank_slot = {{(MEM_AW - BANK_SLOT_W) {1'b0}}, walk_bank_q, walk_slot_q};
+  wire [ MEM_AW-1:0] walk_addr = (walk_bank_slot << walk_level_q)
+      | {{(MEM_AW - DEPTH) {1'b0}}, walk_node_q};
+  wire [TAG_W-1:0] walk_tag = {walk_bank_q, walk_level_q, walk_lane_q, walk_addr};
+
+  // REQUEST CHOICE
+  // A waiting rewrite goes ahead of the next read. open_q counts words from
+  // their read until they are found clean, reported or rewritten, and it
+  // bounds both queues below.
+  reg [OPS_W-1:0] open_q;
+  wire rewrite_wait;
+  wire rewrite_sel;
+  wire due = (interval != 24'd0) && (elapsed_q >= interval);
+  wire read_sel = due && !cancel[walk_bank_q] && (open_q != OPS_FULL) && !rewrite_wait;
+  wire read_go = read_sel && req_ready;
+  wire rewrite_go = rewrite_sel && req_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -108,14 +140,14 @@ module hbd_scrubber #(
       walk_node_max_q <= {DEPTH{1'b0}};
       walk_slot_q     <= {SLOT_W{1'b0}};
       walk_lane_q     <= {LANE_W{1'b0}};
-    end else if (skip_bank || (latch && bank_end)) begin
-      walk_bank_q     <= !walk_bank_q;
+    end else if (walk_skip || (read_go && bank_end)) begin
+      walk_bank_q     <= walk_skip ? !walk_bank_q : (walk_bank_q ^ other_scrubbed);
       walk_level_q    <= {LEVEL_W{1'b0}};
       walk_node_q     <= {DEPTH{1'b0}};
       walk_node_max_q <= {DEPTH{1'b0}};
       walk_slot_q     <= {SLOT_W{1'b0}};
       walk_lane_q     <= {LANE_W{1'b0}};
-    end else if (latch) begin
+    end else if (read_go) begin
       walk_lane_q <= walk_lane_q + 1'b1;
       if (lane_last) begin
         walk_slot_q <= walk_slot_q + 1'b1;
@@ -136,50 +168,110 @@ module hbd_scrubber #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       elapsed_q <= 24'd0;
-    end else if (latch) begin
+    end else if (read_go) begin
       elapsed_q <= 24'd1;
     end else if (elapsed_q != ELAPSED_MAX) begin
       elapsed_q <= elapsed_q + 1'b1;
     end
   end
 
-  // CURRENT WORD
-  reg op_bank_q;
-  reg [LEVEL_W-1:0] op_level_q;
-  reg [LANE_W-1:0] op_lane_q;
-  reg [MEM_AW-1:0] op_addr_q;
-  reg drop_q;
-  reg [CODE_W-1:0] rsp_q;
-  reg [CODE_W-1:0] fixed_q;
+  // READS IN FLIGHT
+  // Responses come back in request order, one per read.
+  reg  [    OPS_W-1:0] fl_head_q;
+  reg  [    OPS_W-1:0] fl_tail_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [      OPS-1:0] fl_valid;  // read by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [      OPS-1:0] fl_drop;
+  wire [OPS*TAG_W-1:0] fl_tags;
 
-  wire [MEM_AW-1:0] walk_bank_slot = {{(MEM_AW - BANK_SLOT_W) {1'b0}}, walk_bank_q, walk_slot_q};
-  wire [ MEM_AW-1:0] walk_addr = (walk_bank_slot << walk_level_q)
-      | {{(MEM_AW - DEPTH) {1'b0}}, walk_node_q};
+  wire [    OPS_W-1:0] fl_head_next = (fl_head_q == OPS_LAST) ? {OPS_W{1'b0}} : fl_head_q + 1'b1;
+  wire [    OPS_W-1:0] fl_tail_next = (fl_tail_q == OPS_LAST) ? {OPS_W{1'b0}} : fl_tail_q + 1'b1;
+  wire [    TAG_W-1:0] fl_head_tag = fl_tags[fl_head_q*TAG_W+:TAG_W];
 
-  // A load that starts into the word's bank cancels the rest of the
-  // read-modify-write, from the cycle of the load start on, so the loader
-  // owns the bank from its first cycle. So does a bank that stops being
-  // scrubbed, because it retired or lost its model.
-  wire [2:0] op_bank_state = op_bank_q ? bank1_state : bank0_state;
-  wire drop_now = drop_q || load_start[op_bank_q] || !scrubbed(op_bank_state);
+  genvar slot;
+  generate
+    for (slot = 0; slot < OPS; slot = slot + 1) begin : g_flight
+      localparam [OPS_W-1:0] SLOT_ID = slot;
+      reg              valid_q;
+      reg              drop_q;
+      reg  [TAG_W-1:0] tag_q;
 
-  always @(posedge clk) begin
-    if (latch) begin
-      op_bank_q  <= walk_bank_q;
-      op_level_q <= walk_level_q;
-      op_lane_q  <= walk_lane_q;
-      op_addr_q  <= walk_addr;
+      wire             push = read_go && (fl_tail_q == SLOT_ID);
+      wire             pop = rsp_valid && (fl_head_q == SLOT_ID);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          valid_q <= 1'b0;
+          drop_q  <= 1'b0;
+        end else if (push) begin
+          valid_q <= 1'b1;
+          drop_q  <= 1'b0;
+        end else begin
+          if (pop) begin
+            valid_q <= 1'b0;
+          end
+          if (cancel[tag_q[TAG_BANK]]) begin
+            drop_q <= 1'b1;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (push) begin
+          tag_q <= walk_tag;
+        end
+      end
+
+      assign fl_valid[slot] = valid_q;
+      assign fl_drop[slot] = drop_q;
+      assign fl_tags[slot*TAG_W+:TAG_W] = tag_q;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fl_head_q <= {OPS_W{1'b0}};
+      fl_tail_q <= {OPS_W{1'b0}};
+    end else begin
+      if (read_go) begin
+        fl_tail_q <= fl_tail_next;
+      end
+      if (rsp_valid) begin
+        fl_head_q <= fl_head_next;
+      end
     end
   end
 
-  // DECODE AND RE-ENCODE
+  // CHECK STAGE
+  reg              ck_valid_q;
+  reg              ck_drop_q;
+  reg [ TAG_W-1:0] ck_tag_q;
+  reg [CODE_W-1:0] ck_code_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ck_valid_q <= 1'b0;
+    end else begin
+      ck_valid_q <= rsp_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rsp_valid) begin
+      ck_drop_q <= fl_drop[fl_head_q] || cancel[fl_head_tag[TAG_BANK]];
+      ck_tag_q  <= fl_head_tag;
+      ck_code_q <= rsp_rdata;
+    end
+  end
+
   wire [DATA_W-1:0] dec_data;
   wire              dec_single;
   wire              dec_double;
   wire [CODE_W-1:0] enc_code;
 
   hbd_secded_dec u_dec (
-      .in_code   (rsp_q),
+      .in_code   (ck_code_q),
       .out_data  (dec_data),
       .out_single(dec_single),
       .out_double(dec_double)
@@ -190,83 +282,140 @@ module hbd_scrubber #(
       .out_code(enc_code)
   );
 
-  always @(posedge clk) begin
-    if (state_q == S_WAIT && rsp_valid) begin
-      rsp_q <= rsp_rdata;
-    end
-    if (state_q == S_CHECK) begin
-      fixed_q <= enc_code;
-    end
-  end
+  wire                  ck_keep = ck_valid_q && !ck_drop_q && !cancel[ck_tag_q[TAG_BANK]];
+  wire                  ck_fix = ck_keep && dec_single;
+  wire                  ck_bad = ck_keep && dec_double;
+  wire                  ck_done = ck_valid_q && !ck_fix;
 
-  // READ-MODIFY-WRITE SEQUENCE
-  reg  ev_corr_q;
-  reg  ev_uncorr_q;
-  wire check_keep = (state_q == S_CHECK) && !drop_now;
-  wire write_made = (state_q == S_WRITE) && !drop_now && req_ready;
+  // REWRITE QUEUE
+  reg  [     OPS_W-1:0] rw_head_q;
+  reg  [     OPS_W-1:0] rw_tail_q;
+  wire [       OPS-1:0] rw_valid;
+  wire [       OPS-1:0] rw_held;
+  wire [       OPS-1:0] rw_live;
+  wire [ OPS*TAG_W-1:0] rw_tags;
+  wire [OPS*CODE_W-1:0] rw_codes;
+
+  wire [     OPS_W-1:0] rw_head_next = (rw_head_q == OPS_LAST) ? {OPS_W{1'b0}} : rw_head_q + 1'b1;
+  wire [     OPS_W-1:0] rw_tail_next = (rw_tail_q == OPS_LAST) ? {OPS_W{1'b0}} : rw_tail_q + 1'b1;
+  wire [     TAG_W-1:0] rw_head_tag = rw_tags[rw_head_q*TAG_W+:TAG_W];
+  wire [    CODE_W-1:0] rw_head_code = rw_codes[rw_head_q*CODE_W+:CODE_W];
+  wire                  rw_head_dead = rw_valid[rw_head_q] && !rw_live[rw_head_q];
+  wire                  rw_pop = rewrite_go || rw_head_dead;
+
+  assign rewrite_wait = |rw_live;
+  assign rewrite_sel  = rw_live[rw_head_q];
+
+  generate
+    for (slot = 0; slot < OPS; slot = slot + 1) begin : g_rewrite
+      localparam [OPS_W-1:0] SLOT_ID = slot;
+      reg               valid_q;
+      reg               drop_q;
+      reg  [ TAG_W-1:0] tag_q;
+      reg  [CODE_W-1:0] code_q;
+
+      wire              push = ck_fix && (rw_tail_q == SLOT_ID);
+      wire              pop = rw_pop && (rw_head_q == SLOT_ID);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          valid_q <= 1'b0;
+          drop_q  <= 1'b0;
+        end else if (push) begin
+          valid_q <= 1'b1;
+          drop_q  <= 1'b0;
+        end else begin
+          if (pop) begin
+            valid_q <= 1'b0;
+          end
+          if (cancel[tag_q[TAG_BANK]]) begin
+            drop_q <= 1'b1;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (push) begin
+          tag_q  <= ck_tag_q;
+          code_q <= enc_code;
+        end
+      end
+
+      assign rw_valid[slot] = valid_q;
+      assign rw_held[slot] = valid_q && !drop_q;
+      assign rw_live[slot] = rw_held[slot] && !cancel[tag_q[TAG_BANK]];
+      assign rw_tags[slot*TAG_W+:TAG_W] = tag_q;
+      assign rw_codes[slot*CODE_W+:CODE_W] = code_q;
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q     <= S_IDLE;
-      drop_q      <= 1'b0;
-      ev_corr_q   <= 1'b0;
-      ev_uncorr_q <= 1'b0;
+      rw_head_q <= {OPS_W{1'b0}};
+      rw_tail_q <= {OPS_W{1'b0}};
     end else begin
-      ev_corr_q   <= write_made;
-      ev_uncorr_q <= check_keep && dec_double;
-      if (latch) begin
-        drop_q <= load_start[walk_bank_q];
-      end else if (!idle) begin
-        drop_q <= drop_now;
+      if (ck_fix) begin
+        rw_tail_q <= rw_tail_next;
       end
-      case (state_q)
-        S_IDLE: begin
-          if (latch) begin
-            state_q <= S_READ;
-          end
-        end
-        S_READ: begin
-          if (drop_now) begin
-            state_q <= S_IDLE;
-          end else if (req_ready) begin
-            state_q <= S_WAIT;
-          end
-        end
-        S_WAIT: begin
-          if (rsp_valid) begin
-            state_q <= S_CHECK;
-          end
-        end
-        S_CHECK: begin
-          state_q <= (check_keep && dec_single) ? S_WRITE : S_IDLE;
-        end
-        S_WRITE: begin
-          if (drop_now || req_ready) begin
-            state_q <= S_IDLE;
-          end
-        end
-        default: state_q <= S_IDLE;
-      endcase
+      if (rw_pop) begin
+        rw_head_q <= rw_head_next;
+      end
+    end
+  end
+
+  // OPEN WORDS
+  wire [OPS_W-1:0] open_inc = {{(OPS_W - 1) {1'b0}}, read_go};
+  wire [OPS_W-1:0] open_dec = {{(OPS_W - 1) {1'b0}}, ck_done} + {{(OPS_W - 1) {1'b0}}, rw_pop};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= {OPS_W{1'b0}};
+    end else begin
+      open_q <= open_q + open_inc - open_dec;
+    end
+  end
+
+  // EVENTS
+  reg ev_corr_q;
+  reg ev_uncorr_q;
+  reg uncorr_bank_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_corr_q     <= 1'b0;
+      ev_uncorr_q   <= 1'b0;
+      uncorr_bank_q <= 1'b0;
+    end else begin
+      ev_corr_q   <= rewrite_go;
+      ev_uncorr_q <= ck_bad;
+      if (ck_bad) begin
+        uncorr_bank_q <= ck_tag_q[TAG_BANK];
+      end
     end
   end
 
   // OUTPUTS
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ TAG_W-1:0] req_tag = rewrite_sel ? rw_head_tag : walk_tag;  // bank bit is in the address
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [LANE_W-1:0] req_lane = req_tag[TAG_LANE_LSB+:LANE_W];
+
   generate
     if (GROUPS > 1) begin : g_group
-      assign req_group = op_lane_q[LANE_W-1:2];
+      assign req_group = req_lane[LANE_W-1:2];
     end else begin : g_one_group
       assign req_group = {GROUP_W{1'b0}};
     end
   endgenerate
 
-  assign req_valid   = ((state_q == S_READ) || (state_q == S_WRITE)) && !drop_now;
-  assign req_write   = (state_q == S_WRITE);
-  assign req_level   = op_level_q;
-  assign req_mask    = 4'b0001 << op_lane_q[1:0];
-  assign req_addr    = op_addr_q;
-  assign req_wdata   = {4{fixed_q}};
+  assign req_valid   = rewrite_sel || read_sel;
+  assign req_write   = rewrite_sel;
+  assign req_level   = req_tag[TAG_LEVEL_LSB+:LEVEL_W];
+  assign req_mask    = 4'b0001 << req_lane[1:0];
+  assign req_addr    = req_tag[TAG_ADDR_LSB+:MEM_AW];
+  assign req_wdata   = {4{rw_head_code}};
   assign ev_corr     = ev_corr_q;
   assign ev_uncorr   = ev_uncorr_q;
-  assign uncorr_bank = op_bank_q;
+  assign uncorr_bank = uncorr_bank_q;
 
 endmodule

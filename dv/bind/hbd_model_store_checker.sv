@@ -41,7 +41,12 @@ module hbd_model_store_checker #(
     input [         3:0] mnt_req_mask,
     input [  MEM_AW-1:0] mnt_req_addr,
     input                mnt_rsp_valid,
-    input [         2:0] scrub_state,
+    input [        23:0] reg_scrub_interval,
+    input [         2:0] scrub_open,
+    input                scrub_fix,
+    input                scrub_fix_slot_busy,
+    input                scrub_rsp_slot_busy,
+    input [         2:0] scrub_in_use,
     input                rd_rsp_valid,
     input                rd_rsp_ready,
     input                rd_rsp_last,
@@ -59,7 +64,7 @@ module hbd_model_store_checker #(
   localparam logic [2:0] READY = 3'd2;
   localparam logic [2:0] LIVE = 3'd3;
   localparam logic [2:0] RETIRING = 3'd4;
-  localparam logic [2:0] SCRUB_WAIT = 3'd2;
+  localparam int SCRUB_OPS = 6;
   localparam int FRAMES_MAX = (1 << FRAMES_W) - 1;
 
   // Failed assertions, read by testbenches for their summary line
@@ -307,9 +312,46 @@ module hbd_model_store_checker #(
       scrub_req && mnt_req_write && mnt_req_ready |-> !load_start[scrub_bank])
   else fail("scrub write-back made in the cycle a load starts into its bank");
 
+  // Scrub reads in flight and cycles since the last one
+  int unsigned scrub_reads_out = 0;
+  int unsigned scrub_since = 0;
+  wire scrub_read = scrub_req && !mnt_req_write && mnt_req_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_reads_out <= 0;
+      scrub_since <= 0;
+    end else begin
+      scrub_reads_out <= scrub_reads_out + (scrub_read ? 1 : 0) - (mnt_rsp_valid ? 1 : 0);
+      scrub_since <= scrub_read ? 1 : (scrub_since == 32'hFFFF_FFFF ? scrub_since : scrub_since + 1);
+    end
+  end
+
   a_rsp_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) mnt_rsp_valid |-> scrub_state == SCRUB_WAIT)
+  assert property (@(posedge clk) disable iff (!rst_n) mnt_rsp_valid |-> scrub_reads_out != 0)
   else fail("maintenance response with no read waiting");
+
+  a_scrub_read_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_read |-> reg_scrub_interval != 24'd0 && (scrub_since == 0 ||
+      scrub_since >= 32'(reg_scrub_interval)))
+  else fail("scrub read sooner than SCRUB_INT cycles after the previous one");
+
+  a_scrub_open_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(scrub_open) <= SCRUB_OPS)
+  else fail("more scrub read-modify-writes open than the queues hold");
+
+  a_scrub_rsp_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) mnt_rsp_valid |-> scrub_rsp_slot_busy)
+  else fail("maintenance response finds no scrub read in flight");
+
+  a_scrub_open_count :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_open == scrub_in_use)
+  else fail("scrub open count differs from the entries in use");
+
+  a_scrub_rewrite_room :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_fix |-> !scrub_fix_slot_busy)
+  else fail("scrub rewrite queue overwritten");
 
   // LOADER READ CLIENT
   int unsigned beats_in = 0;
@@ -336,50 +378,59 @@ bind hbd_model_store hbd_model_store_checker #(
     .FRAMES_W (FRAMES_W),
     .IMG_BEATS(IMG_BEATS)
 ) u_hbd_model_store_checker (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .bank0_state           (state_q[0]),
-    .bank1_state           (state_q[1]),
-    .bank0_frames          (frames_q[0]),
-    .bank1_frames          (frames_q[1]),
-    .load_bank             (load_bank_q),
-    .load_wait             (load_wait_q),
-    .load_go               (load_go_q),
-    .reg_load_cmd          (reg_load_cmd),
-    .load_accept           (cmd_accept),
-    .load_start_now        (start_now),
-    .load_start_wait       (start_wait),
-    .reg_swap_pend         (reg_swap_pend),
-    .sof_req               (sof_req),
-    .ms_sof_valid          (ms_sof_valid),
-    .ms_sof_bank           (ms_sof_bank),
-    .ms_sof_bank_valid     (ms_sof_bank_valid),
-    .ms_swap_taken         (ms_swap_taken),
-    .sr_eof_valid          (sr_eof_valid),
-    .sr_eof_bank           (sr_eof_bank),
-    .sr_eof_bank_valid     (sr_eof_bank_valid),
-    .mom_release_valid     (mom_release_valid),
-    .mom_release_bank      (mom_release_bank),
+    .clk(clk),
+    .rst_n(rst_n),
+    .bank0_state(state_q[0]),
+    .bank1_state(state_q[1]),
+    .bank0_frames(frames_q[0]),
+    .bank1_frames(frames_q[1]),
+    .load_bank(load_bank_q),
+    .load_wait(load_wait_q),
+    .load_go(load_go_q),
+    .reg_load_cmd(reg_load_cmd),
+    .load_accept(cmd_accept),
+    .load_start_now(start_now),
+    .load_start_wait(start_wait),
+    .reg_swap_pend(reg_swap_pend),
+    .sof_req(sof_req),
+    .ms_sof_valid(ms_sof_valid),
+    .ms_sof_bank(ms_sof_bank),
+    .ms_sof_bank_valid(ms_sof_bank_valid),
+    .ms_swap_taken(ms_swap_taken),
+    .sr_eof_valid(sr_eof_valid),
+    .sr_eof_bank(sr_eof_bank),
+    .sr_eof_bank_valid(sr_eof_bank_valid),
+    .mom_release_valid(mom_release_valid),
+    .mom_release_bank(mom_release_bank),
     .mom_release_bank_valid(mom_release_bank_valid),
-    .ld_wr_valid           (ld_wr_valid),
-    .ld_wr_level           (ld_wr_level),
-    .ld_wr_addr            (ld_wr_addr),
-    .mnt_req_valid         (mnt_req_valid),
-    .mnt_req_ready         (mnt_req_ready),
-    .mnt_req_write         (mnt_req_write),
-    .mnt_req_level         (mnt_req_level),
-    .mnt_req_mask          (mnt_req_mask),
-    .mnt_req_addr          (mnt_req_addr),
-    .mnt_rsp_valid         (mnt_rsp_valid),
-    .scrub_state           (u_scrubber.state_q),
-    .rd_rsp_valid          (rd_rsp_valid),
-    .rd_rsp_ready          (rd_rsp_ready),
-    .rd_rsp_last           (rd_rsp_last),
-    .load_start            (load_start),
-    .sc_derr_valid         (sc_derr_valid),
-    .sc_derr_bank          (sc_derr_bank),
-    .ready_lost            (ready_lost),
-    .ev_bank_lost          (ev_bank_lost),
-    .ms_model_id0          (ms_model_id0),
-    .ms_model_id1          (ms_model_id1)
+    .ld_wr_valid(ld_wr_valid),
+    .ld_wr_level(ld_wr_level),
+    .ld_wr_addr(ld_wr_addr),
+    .mnt_req_valid(mnt_req_valid),
+    .mnt_req_ready(mnt_req_ready),
+    .mnt_req_write(mnt_req_write),
+    .mnt_req_level(mnt_req_level),
+    .mnt_req_mask(mnt_req_mask),
+    .mnt_req_addr(mnt_req_addr),
+    .mnt_rsp_valid(mnt_rsp_valid),
+    .reg_scrub_interval(reg_scrub_interval),
+    .scrub_open(u_scrubber.open_q),
+    .scrub_fix(u_scrubber.ck_fix),
+    .scrub_fix_slot_busy(u_scrubber.rw_valid[u_scrubber.rw_tail_q]),
+    .scrub_rsp_slot_busy(u_scrubber.fl_valid[u_scrubber.fl_head_q]),
+    .scrub_in_use(3'($countones(
+        u_scrubber.fl_valid
+    ) + $countones(
+        u_scrubber.rw_valid
+    ) + u_scrubber.ck_valid_q)),
+    .rd_rsp_valid(rd_rsp_valid),
+    .rd_rsp_ready(rd_rsp_ready),
+    .rd_rsp_last(rd_rsp_last),
+    .load_start(load_start),
+    .sc_derr_valid(sc_derr_valid),
+    .sc_derr_bank(sc_derr_bank),
+    .ready_lost(ready_lost),
+    .ev_bank_lost(ev_bank_lost),
+    .ms_model_id0(ms_model_id0),
+    .ms_model_id1(ms_model_id1)
 );

@@ -203,6 +203,12 @@ module hbd_model_store_formal #(
     assume (held1_now != {HELD_W{1'b1}});
   end
 
+  // A maintenance response comes only for a scrub read in flight, after any
+  // latency
+  always @(*) begin
+    assume (!mnt_rsp_valid || u_dut.u_scrubber.fl_valid[u_dut.u_scrubber.fl_head_q]);
+  end
+
   // LOADER WRITES
   // The loader writes four lanes at once and the scrubber one lane.
   wire loader_write = mnt_req_valid && mnt_req_ready && mnt_req_write && (mnt_req_mask == 4'hF);
@@ -348,11 +354,39 @@ module hbd_model_store_formal #(
       && u_dut.u_scrubber.walk_node_max_q == (1 << u_dut.u_scrubber.walk_level_q) - 1
       && u_dut.u_scrubber.walk_node_q <= u_dut.u_scrubber.walk_node_max_q));
 
-  i_scrub_op :
+  // Every open scrub word's address holds the bank of its tag, so a
+  // rewrite's address names the bank it checks for a load start.
+  localparam integer SCRUB_OPS = 6;
+  localparam integer SCRUB_TAG_W = 1 + LEVEL_W + LANE_W + MEM_AW;
+
+  // Tags of the check stage, then the flight and rewrite slots
+  localparam integer SCRUB_TAGS = 1 + 2 * SCRUB_OPS;
+  wire [SCRUB_TAGS*SCRUB_TAG_W-1:0] scrub_tags = {
+    u_dut.u_scrubber.rw_tags, u_dut.u_scrubber.fl_tags, u_dut.u_scrubber.ck_tag_q
+  };
+  wire [SCRUB_TAGS-1:0] scrub_used = {
+    u_dut.u_scrubber.rw_valid, u_dut.u_scrubber.fl_valid, u_dut.u_scrubber.ck_valid_q
+  };
+
+  i_scrub_pointers :
   assert property (@(posedge clk)
-      !rst_n || u_dut.u_scrubber.state_q == 3'd0 || (u_dut.u_scrubber.op_level_q <= DEPTH
-      && u_dut.u_scrubber.op_addr_q[SLOT_W+u_dut.u_scrubber.op_level_q]
-      == u_dut.u_scrubber.op_bank_q));
+      !rst_n || (u_dut.u_scrubber.fl_head_q < SCRUB_OPS && u_dut.u_scrubber.fl_tail_q < SCRUB_OPS
+      && u_dut.u_scrubber.rw_head_q < SCRUB_OPS && u_dut.u_scrubber.rw_tail_q < SCRUB_OPS));
+
+  genvar scrub_slot;
+  generate
+    for (scrub_slot = 0; scrub_slot < SCRUB_TAGS; scrub_slot = scrub_slot + 1) begin : g_scrub_tag
+      wire [SCRUB_TAG_W-1:0] tag = scrub_tags[scrub_slot*SCRUB_TAG_W+:SCRUB_TAG_W];
+      wire [LEVEL_W-1:0] level = tag[MEM_AW+LANE_W+:LEVEL_W];
+      wire [MEM_AW-1:0] addr = tag[MEM_AW-1:0];
+      wire bank_bit = addr[SLOT_W+level];
+
+      i_scrub_tag :
+      assert property (@(posedge clk)
+          !rst_n || !scrub_used[scrub_slot]
+          || (level <= DEPTH && bank_bit == tag[SCRUB_TAG_W-1]));
+    end
+  endgenerate
 
   // Loader position implied by the body beats written so far
   localparam integer QUADS = TREES / 4;  // beats per node of one level

@@ -47,9 +47,11 @@ MUTANTS = [
     ("slot_before_group", "hbd_loader.v",
      "wire group_last = (group_q == GROUP_LAST);", "wire group_last = 1'b1;", "default"),
     ("drop_ignored", "hbd_scrubber.v",
-     "drop_now = drop_q || load_start[op_bank_q];", "drop_now = 1'b0;"),
+     "assign rewrite_sel  = rw_live[rw_head_q];", "assign rewrite_sel  = rw_valid[rw_head_q];"),
     ("scrub_no_writeback", "hbd_scrubber.v",
-     "state_q <= (check_keep && dec_single) ? S_WRITE : S_IDLE;", "state_q <= S_IDLE;"),
+     "ck_fix = ck_keep && dec_single;", "ck_fix = 1'b0;"),
+    ("scrub_one_word_open", "hbd_scrubber.v",
+     "(open_q != OPS_FULL)", "(open_q == {OPS_W{1'b0}})"),
     ("page_split_removed", "hbd_axi_rd.v",
      "left_small ? left_q[c][LEN_W-1:0] : page_cap;",
      "left_small ? left_q[c][LEN_W-1:0] : LEN_MAX;"),
@@ -76,7 +78,7 @@ def run(name, file, text, replacement, build_name="small"):
         return "NOT APPLIED"
     with open(path, "w") as handle:
         handle.write(original.replace(text, replacement))
-    build = ["verilator", "--binary", "--timing", "--assert", "-j", "0",
+    build = ["verilator", "--binary", "--timing", "--assert", "-j", "2",
              "--x-initial", "unique", "--x-assign", "unique", "--unroll-count", "4", "-Irtl/include",
              "--top-module", "tb_model_store"] + params + [
              "--output-split", "8000", "--output-split-cfuncs", "200",

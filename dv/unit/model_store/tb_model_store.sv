@@ -538,15 +538,28 @@ module tb_model_store;
   int bad_requests = 0;
   int scrub_blocked_bank = -1;  // a scrub write to this bank is a failure
 
-  // Expected write-back of the scrub read in flight
-  logic [CODE_W-1:0] scrub_fix;
-  int scrub_fix_level;
-  int scrub_fix_lane;
-  int scrub_fix_addr;
-  int scrub_fix_class = 0;
+  // Expected write-backs of the scrub reads in flight, by word key
+  logic [CODE_W-1:0] scrub_fix[int];
   int scrub_last_level;
   int scrub_last_lane;
   int scrub_last_addr;
+
+  // SCRUB RATE
+  // Read spacing and the time from a word's read to its next read. A
+  // rewrite is made REWRITE_DLY cycles after its read on a free port.
+  localparam int REWRITE_DLY = 5;
+  bit rate_on = 0;
+  int rate_interval = 0;
+  longint rate_last_read = -1;
+  int rate_gaps_exact = 0;
+  int rate_gaps_long = 0;
+  int rate_gaps_bad = 0;
+  int rate_first_key = -1;
+  longint rate_first_at = 0;
+  longint rate_pass = -1;
+  int rate_rewrites = 0;
+  int rate_rewrite_late = 0;
+  longint rate_read_at[int];
 
   // FRAMES
   typedef struct {
@@ -671,19 +684,24 @@ module tb_model_store;
             lmem[level][4*int'(mnt_req_group)+k][addr] = mnt_req_wdata[CODE_W*k+:CODE_W];
           end
         end else if (mnt_req_write) begin
+          int key;
+          key = word_key(level, lane, addr);
           scrub_writes++;
-          if (!$onehot(
-                  mnt_req_mask
-              ) || level != scrub_fix_level || lane != scrub_fix_lane || addr != scrub_fix_addr ||
-                  scrub_fix_class != 1 || mnt_req_wdata[CODE_W*$clog2(
-                  mnt_req_mask
-              )+:CODE_W] != scrub_fix || bank == scrub_blocked_bank) begin
+          if (!$onehot(mnt_req_mask) || !scrub_fix.exists(key) || bank == scrub_blocked_bank) begin
             scrub_bad_writes++;
             $display("FAIL [%0d] scrub write level %0d lane %0d address %0d", cycle, level, lane,
                      addr);
+          end else if (mnt_req_wdata[CODE_W*$clog2(mnt_req_mask)+:CODE_W] != scrub_fix[key]) begin
+            scrub_bad_writes++;
+            $display("FAIL [%0d] scrub write level %0d lane %0d address %0d: wrong code word",
+                     cycle, level, lane, addr);
           end
+          if (scrub_fix.exists(key)) scrub_fix.delete(key);
           lmem[level][lane][addr] = mnt_req_wdata[CODE_W*$clog2(mnt_req_mask)+:CODE_W];
-          scrub_fix_class = 0;
+          rate_rewrites++;
+          if (rate_read_at.exists(key)) begin
+            if (cycle - rate_read_at[key] != longint'(REWRITE_DLY)) rate_rewrite_late++;
+          end
         end else begin
           if (!$onehot(mnt_req_mask)) begin
             bad_requests++;
@@ -697,12 +715,43 @@ module tb_model_store;
             visited[level][lane][addr] = 1;
             visited_words[bank]++;
           end
-          scrub_fix_class = ref_decode(lmem[level][lane][addr], scrub_fix);
-          scrub_fix_level = level;
-          scrub_fix_lane  = lane;
-          scrub_fix_addr  = addr;
-          if (scrub_fix_class == 1) exp_corr++;
-          if (scrub_fix_class == 2) exp_uncorr++;
+          begin
+            int key;
+            int fix_class;
+            logic [CODE_W-1:0] fixed_word;
+            key = word_key(level, lane, addr);
+            fix_class = ref_decode(lmem[level][lane][addr], fixed_word);
+            if (fix_class == 1) begin
+              exp_corr++;
+              scrub_fix[key] = fixed_word;
+            end else if (scrub_fix.exists(key)) begin
+              scrub_fix.delete(key);
+            end
+            if (fix_class == 2) exp_uncorr++;
+            if (rate_on) begin
+              rate_read_at[key] = cycle;
+              if (rate_last_read >= 0) begin
+                if (cycle - rate_last_read == longint'(rate_interval)) begin
+                  rate_gaps_exact++;
+                end else if (cycle - rate_last_read == longint'(rate_interval) + 1) begin
+                  rate_gaps_long++;
+                end else begin
+                  rate_gaps_bad++;
+                  if (rate_gaps_bad <= 5) begin
+                    $display("FAIL [%0d] scrub read %0d cycles after the previous one, interval %0d",
+                             cycle, cycle - rate_last_read, rate_interval);
+                  end
+                end
+              end
+              rate_last_read = cycle;
+              if (rate_first_key < 0) begin
+                rate_first_key = key;
+                rate_first_at  = cycle;
+              end else if (key == rate_first_key && rate_pass < 0) begin
+                rate_pass = cycle - rate_first_at;
+              end
+            end
+          end
           rsp_pipe_valid[0] <= 1'b1;
           rsp_pipe_data[0]  <= lmem[level][lane][addr];
         end
@@ -1145,8 +1194,8 @@ module tb_model_store;
   bit find_meets_swap = 0;
 
   always @(posedge clk) begin
-    if (rst_n && u_model_store.u_scrubber.state_q == 3'd4 && u_model_store.load_start[0]
-        && mnt_req_ready) begin
+    if (rst_n && u_model_store.u_scrubber.rw_held[u_model_store.u_scrubber.rw_head_q]
+        && u_model_store.load_start[0] && mnt_req_ready) begin
       write_meets_load <= 1'b1;
     end
     if (rst_n && ev_ecc_uncorr_scrub && sof_req && reg_swap_pend && ms_bank0_state == BANK_READY)
@@ -1253,7 +1302,7 @@ module tb_model_store;
     @(negedge clk);
     reg_scrub_interval = 1;
     timeout = cycle + 2000;
-    while (u_model_store.u_scrubber.state_q != 3'd3 && cycle < timeout) @(negedge clk);
+    while (!u_model_store.u_scrubber.ck_bad && cycle < timeout) @(negedge clk);
     @(posedge clk);
     first_new = frames.size();
     sof_sched = 1;
@@ -1682,6 +1731,109 @@ module tb_model_store;
     cycles(4);
   endtask
 
+  // Scrub read spacing and pass time at intervals 1, 2 and 8 with both banks
+  // scrubbed and a free port. A pass over both banks takes 2 * W * interval
+  // cycles, one more at interval 1 when it holds a rewrite. full measures
+  // whole passes, otherwise only the spacing of the first reads.
+  task automatic rate_start(int interval);
+    @(negedge clk);
+    rate_interval = interval;
+    rate_last_read = -1;
+    rate_gaps_exact = 0;
+    rate_gaps_long = 0;
+    rate_gaps_bad = 0;
+    rate_first_key = -1;
+    rate_pass = -1;
+    rate_rewrites = 0;
+    rate_rewrite_late = 0;
+    rate_read_at.delete();
+    rate_on = 1;
+    reg_scrub_interval = 24'(interval);
+  endtask
+
+  task automatic phase_scrub_rate(bit full);
+    int intervals[3] = '{1, 2, 8};
+    int saved_busy = busy_pct;
+    bit saved_c1 = c1_on;
+    int corr_before;
+    int level;
+    int node;
+    int lane;
+    int slot;
+    int w;
+    longint poisoned_at;
+    longint corr_at;
+    longint timeout;
+    longint expected;
+    c1_on = 0;
+    busy_pct = 0;
+    scrub_stop();
+    if (ms_bank1_state != BANK_READY && ms_bank1_state != BANK_LIVE) load(g2, "rate load");
+    check(ms_bank0_state == BANK_LIVE && ms_bank1_state == BANK_READY,
+          "scrub rate: bank 0 LIVE and bank 1 READY");
+
+    foreach (intervals[i]) begin
+      expected = 2 * longint'(BANK_WORDS) * intervals[i];
+      rate_start(intervals[i]);
+      if (full) begin
+        timeout = cycle + expected + 1000;
+        while (rate_pass < 0 && cycle < timeout) @(posedge clk);
+      end else begin
+        while (rate_gaps_exact + rate_gaps_long + rate_gaps_bad < 4000) @(posedge clk);
+      end
+      rate_on = 0;
+      scrub_stop();
+      $display("scrub: interval %0d, %0d reads %0d cycles apart, %0d one more, %0d wrong, pass %0d cycles",
+               intervals[i], rate_gaps_exact, intervals[i], rate_gaps_long, rate_gaps_bad,
+               rate_pass);
+      check(rate_gaps_bad == 0 && rate_gaps_long == 0 && rate_gaps_exact > 0, $sformatf(
+            "scrub rate %0d: every read exactly %0d cycles after the previous one",
+            intervals[i], intervals[i]));
+      if (full) begin
+        check(rate_pass == expected, $sformatf(
+              "scrub rate %0d: pass over both banks in %0d cycles, expected %0d", intervals[i],
+              rate_pass, expected));
+      end
+    end
+
+    // One correctable word of bank 1 found within one pass, and its rewrite
+    // made REWRITE_DLY cycles after its read
+    if (full) foreach (intervals[i]) begin
+      w = 661 % BANK_WORDS;
+      find_word(w, level, node, lane, slot);
+      expected = 2 * longint'(BANK_WORDS) * intervals[i];
+      corr_before = n_corr;
+      exp_corr = 0;
+      @(negedge clk);
+      poison(level, lane, word_addr(1, slot, node, level), 30 % CODE_W);
+      poisoned_at = cycle;
+      rate_start(intervals[i]);
+      timeout = cycle + expected + 1000;
+      corr_at = -1;
+      while (rate_pass < 0 && cycle < timeout) begin
+        @(posedge clk);
+        if (corr_at < 0 && n_corr != corr_before) corr_at = cycle;
+      end
+      rate_on = 0;
+      scrub_stop();
+      check(n_corr - corr_before == 1 && exp_corr == 1 && rate_rewrites == 1 &&
+            rate_rewrite_late == 0, $sformatf(
+            "scrub rate %0d with a fault: %0d corrected, rewrite %0d cycles after its read",
+            intervals[i], n_corr - corr_before, REWRITE_DLY));
+      check(rate_gaps_bad == 0 && rate_gaps_long <= ((intervals[i] == 1) ? 1 : 0), $sformatf(
+            "scrub rate %0d with a fault: %0d reads delayed by the rewrite", intervals[i],
+            rate_gaps_long));
+      check(rate_pass == expected + ((intervals[i] == 1) ? 1 : 0), $sformatf(
+            "scrub rate %0d with a fault: pass in %0d cycles, expected %0d", intervals[i],
+            rate_pass, expected + ((intervals[i] == 1) ? 1 : 0)));
+      check(corr_at - poisoned_at <= expected + 200, $sformatf(
+            "scrub rate %0d with a fault: corrected %0d cycles after the fault, bound %0d",
+            intervals[i], corr_at - poisoned_at, expected + 200));
+    end
+    busy_pct = saved_busy;
+    c1_on = saved_c1;
+  endtask
+
   // Word w of the body in image order: level, node, tree
   task automatic find_word(int w, output int level, output int node, output int lane,
                            output int slot);
@@ -1809,11 +1961,13 @@ module tb_model_store;
 
     if (QUICK) begin
       phase_quick();
+      phase_scrub_rate(1'b0);
     end else begin
       phase_first_loads();
       phase_swaps();
       phase_errors();
       phase_scrub();
+      phase_scrub_rate(1'b1);
     end
 
     // AXI and client summary
