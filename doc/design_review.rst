@@ -64,8 +64,8 @@ listed under Known issues in the README.
    * - 10
      - log2 flux in [0, 36) with 17 fraction bits needs 2^-29 absolute accuracy, which linear interpolation reaches only with about 16,384 table entries.
      - medium
-     - Second-order interpolation with a generated coefficient table.
-     - Log2 unit test (error bound in every table segment).
+     - Second-order interpolation with a generated coefficient table. The table now has 1,024 segments, so the unrounded result lies within 2^-32 of log2, which is 2^-12 of an LSB at the largest log2 binary point (20).
+     - Log2 unit test (error bound in every table segment, and the table checked bit for bit against a C model of its format).
    * - 11
      - History at 576 entries of about 180 bits does not fit one macro, and its reads must fit the 16-cycle interval. Node levels 0 and 1 in flops would be about 60,000 flops.
      - low
@@ -89,7 +89,7 @@ listed under Known issues in the README.
    * - 15
      - A one-tile injected frame is decided while the last pixel frame's decision waits for edge e0 + L, and a trigger unit that keeps the latest decision drives the pin from the injected result.
      - high
-     - The trigger unit takes only the first pixel decision for the frame it times and never an injected one.
+     - The trigger unit takes only a pixel decision that carries the frame number of the frame it times, and never an injected one.
      - Top-level test ``review_inject_decision`` (one tile in the last band, injection requested on the last line, injected result opposite to the pixel result, both ways).
    * - 16
      - The scrubber finds a double-bit word in a READY bank, which stays READY, and the next swap makes it LIVE in place of a good bank.
