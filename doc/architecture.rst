@@ -34,7 +34,7 @@ Units
    * - ``hbd_top``
      - wiring, reset synchronizer
    * - ``hbd_regs``
-     - APB4 slave, shadow and live sets, commands, counters, interrupts, timestamp, frame number, frame context
+     - APB4 slave (``hbd_regs_apb``), shadow and live sets with the apply, timestamp, frame number and frame context (``hbd_regs_frame``), commands, status, counters and interrupts (``hbd_regs_control``)
    * - ``hbd_ingress``
      - line and frame checks, pixel processing, tile addressing, frame flags
    * - ``hbd_moments``
@@ -190,6 +190,13 @@ withdrawn in the next cycle. The loader holds its own request until it is
 taken. A scrub request can be replaced by a loader request or withdrawn when
 its bank starts loading.
 
+The scrubber is pipelined so that it can read one word every
+``SCRUB_INT`` cycles, even at an interval of 1. Up to six words sit between
+their read and their check or rewrite, in two small queues, and a waiting
+rewrite goes ahead of the next read. Every open word of a bank is dropped
+when a load starts into it or the bank stops being scrubbed, and a
+correction is counted only when its rewrite is made.
+
 .. list-table::
    :header-rows: 1
 
@@ -323,13 +330,19 @@ These rules sit between units and are not visible at the ports.
   that transfers an accepted pixel frame's last beat. The trigger unit sets
   ``trigger_o`` at edge e0 + L from it.
 - ``dec_valid`` pulses once per decided frame, with ``dec_trigger`` (the frame
-  triggers), ``dec_injected`` and ``dec_trig_width``. ``ens_eof_valid`` pulses
+  triggers), ``dec_injected``, ``dec_trig_width`` and ``dec_frame``. The
+  trigger unit keeps the frame number of the accepted pixel frame it times
+  and takes only a decision that carries it, so a late decision is never
+  applied to a later frame. It reports a timer that ends undecided on
+  ``ev_trig_late``. ``ens_eof_valid`` pulses
   for every EOF token leaving the ensemble, accepted or not, with
   ``ens_eof_injected``.
 - The injector counts pixel frames in flight: up on ``ing_sof_req``, down on
   ``mom_release_valid`` and on a pixel ``ens_eof_valid``. It starts when
   injection is requested, no pixel frame is open (``ing_in_frame`` low) and
-  the count is zero.
+  the count is zero. It counts frame results only inside its own injection
+  window, and it leaves injection when every injected EOF token it sent has
+  left the ensemble, an event that always arrives.
 - ``rec_free`` is the number of record-buffer entries the recorder can still
   accept. The injector issues a tile vector only when the records of every
   vector it has in flight, plus the frame record, fit.
