@@ -211,6 +211,11 @@ def run(case_path, out):
     checks.check(np.array_equal(hbd_ensemble.score_exact(e, flat), exact), "NumPy walk equals C exact scores")
     checks.check(np.array_equal(hbd_ensemble.score_real(e, hbd_image.to_real(flat_dbl)), sdbl),
                  "NumPy double walk equals C double-ensemble scores")
+    dist, _ = hbd_ensemble.diverge(e, flat, hbd_image.to_real(flat_dbl))
+    finite = np.isfinite(dist)
+    checks.check(np.array_equal(finite, np.isfinite(diverge)) and
+                 np.allclose(dist[finite], diverge[finite], rtol=0, atol=1e-6),
+                 "NumPy and C parting distances agree")
     checks.check(np.array_equal(on_int, exact.astype(np.float64)), "onnxruntime equals C exact scores")
     checks.check(np.array_equal(on_dbl, sdbl.astype(np.float64)), "onnxruntime equals C double-ensemble scores")
     if "on_threshold_vector" in e:
