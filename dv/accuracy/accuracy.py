@@ -32,6 +32,8 @@ def manifest(case_dir):
     frames, tiles, models = 0, 1, {}
     for line in (case_dir / "case.txt").read_text().splitlines():
         p = line.split()
+        if not p:
+            continue
         if p[0] == "frame":
             frames += 1
         elif p[0] == "set" and p[1] in ("tiles_x", "tiles_y"):
@@ -164,6 +166,6 @@ def main():
 if __name__ == "__main__":
     try:
         sys.exit(main())
-    except (Unparsed, OSError, ValueError) as err:
+    except (Unparsed, OSError, ValueError, IndexError, KeyError) as err:
         print(f"accuracy run cannot complete: {err}")
         sys.exit(2)
