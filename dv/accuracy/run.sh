@@ -1,5 +1,7 @@
 #!/bin/bash
 # Usage: dv/accuracy/run.sh [CASE.json ...]   (default: every case in dv/tests/cases/accuracy)
+# Exits 2 when a case, the build, a simulation or a figure cannot be had, and
+# 1 when a record check fails or a target is missed.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
