@@ -644,7 +644,10 @@ Stored words carry a Hsiao (39,32) code. ``ECC_INJ`` arms a test fault: the
 next time the loader writes body word ``ECC_INJ_WORD`` (counting from 0 at the
 first tree word), it flips stored bit ``BIT_A`` of the 39-bit code word (bits
 31:0 data, 38:32 check bits), and also ``BIT_B`` when ``DOUBLE`` is set. The
-``ARM`` bit reads 1 until the fault is written.
+fault flips the set of named bits, so with ``BIT_B`` equal to ``BIT_A`` only
+that bit flips and the stored word is correctable. A bit number above 38 names
+no stored bit and flips nothing. The ``ARM`` bit reads 1 until the fault is
+written.
 
 Records
 -------
@@ -661,7 +664,7 @@ word     contents
 4        model ID (0 with no model)
 5        bits 6:0 tiles in the frame, bit 8 bank
 6        feature default flags
-7        persistence history, bit 0 this frame (frame records)
+7        the last n persistence entries with bit 0 this frame and zero above (frame records), zero (tile records)
 8-11     scores of classes 0 to 3, sign-extended
 12-15    zero
 16-47    features 0 to 31, sign-extended

@@ -89,7 +89,7 @@ void ref_tile_record(hbd_ref_t *r, const ctx_t *c, const tile_t *t, int tile_ind
   if (t->uncertain & U_SCORE) e->m[0] &= ~(3u << 24);
   if (t->uncertain & U_HIT) e->m[0] &= ~(1u << 10);
   rec_body(e, t, t->uncertain);
-  e->m[7] = 0;   /* persistence history is defined for frame records only */
+  e->w[7] = 0;
   e->has_dbl = t->has_dbl;
   e->count_stats = t->has_dbl;
   q_push(&r->pending, e);
