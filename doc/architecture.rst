@@ -34,7 +34,7 @@ Units
    * - ``hbd_top``
      - wiring, reset synchronizer
    * - ``hbd_regs``
-     - APB4 slave, shadow and live sets, commands, counters, interrupts, timestamp, frame number, frame context
+     - APB4 slave (``hbd_regs_apb``), shadow and live sets with the apply, timestamp, frame number and frame context (``hbd_regs_frame``), commands, status, counters and interrupts (``hbd_regs_control``)
    * - ``hbd_ingress``
      - line and frame checks, pixel processing, tile addressing, frame flags
    * - ``hbd_moments``
@@ -167,6 +167,17 @@ slot of the current tile to all lanes each cycle, so a tile takes
 ``SLOTS = TREES / LANES`` cycles, and hands the tile's vector to the ensemble
 with the last slot.
 
+Every lane registers its own copy of each level's read enable and {bank,
+slot} prefix, and of the maintenance request, in the cycle before the access.
+The scorer drives these copies from the stage before the read, so the lane
+pipeline is no longer than with shared signals. ``hbd_tree_lane`` carries the
+``keep_hierarchy`` attribute, because synthesis otherwise merges the sixteen
+identical copies into one gate per bit that drives the memories of every
+lane. The lanes also zero the leaves and drop the ECC events of a frame
+without a bank. The tile's vector is kept in one register per level group
+(a plain register chain, never an array), and group d's register feeds the
+feature select of every lane.
+
 The model store reaches the lane memories through one maintenance port
 (``mnt_req_*``): a write stores four code words into the four lanes of one
 group at one level and address (the loader writes a beat this way, and the
@@ -178,6 +189,13 @@ ready are both high, and a request that was not taken may change or be
 withdrawn in the next cycle. The loader holds its own request until it is
 taken. A scrub request can be replaced by a loader request or withdrawn when
 its bank starts loading.
+
+The scrubber is pipelined so that it can read one word every
+``SCRUB_INT`` cycles, even at an interval of 1. Up to six words sit between
+their read and their check or rewrite, in two small queues, and a waiting
+rewrite goes ahead of the next read. Every open word of a bank is dropped
+when a load starts into it or the bank stops being scrubbed, and a
+correction is counted only when its rewrite is made.
 
 .. list-table::
    :header-rows: 1
@@ -202,6 +220,10 @@ its bank starts loading.
      - two 54 x 128 halves (9 records of 12 stored beats, even and odd beats apart)
      - 2
      - fakeregfile 128x64 tiles
+   * - band accumulators
+     - 8 x about 600 bits
+     - 1
+     - flops
 
 Beats 12 to 15 of a record are always zero and are not stored. Splitting the
 even and odd beats lets a record enter the buffer in six cycles, so a frame
@@ -211,10 +233,6 @@ The RAM wrappers pick each array's shape by the smallest footprint including
 the placement halo, which puts the middle node levels on tiles of the 128x64
 register file rather than on one 2048x39 SRAM each. That is about 2.4 times
 less area per lane at the cost of about 300 macros in the default build.
-   * - band accumulators
-     - 8 x about 600 bits
-     - 1
-     - flops
 
 Feature engine
 --------------
@@ -312,13 +330,19 @@ These rules sit between units and are not visible at the ports.
   that transfers an accepted pixel frame's last beat. The trigger unit sets
   ``trigger_o`` at edge e0 + L from it.
 - ``dec_valid`` pulses once per decided frame, with ``dec_trigger`` (the frame
-  triggers), ``dec_injected`` and ``dec_trig_width``. ``ens_eof_valid`` pulses
+  triggers), ``dec_injected``, ``dec_trig_width`` and ``dec_frame``. The
+  trigger unit keeps the frame number of the accepted pixel frame it times
+  and takes only a decision that carries it, so a late decision is never
+  applied to a later frame. It reports a timer that ends undecided on
+  ``ev_trig_late``. ``ens_eof_valid`` pulses
   for every EOF token leaving the ensemble, accepted or not, with
   ``ens_eof_injected``.
 - The injector counts pixel frames in flight: up on ``ing_sof_req``, down on
   ``mom_release_valid`` and on a pixel ``ens_eof_valid``. It starts when
   injection is requested, no pixel frame is open (``ing_in_frame`` low) and
-  the count is zero.
+  the count is zero. It counts frame results only inside its own injection
+  window, and it leaves injection when every injected EOF token it sent has
+  left the ensemble, an event that always arrives.
 - ``rec_free`` is the number of record-buffer entries the recorder can still
   accept. The injector issues a tile vector only when the records of every
   vector it has in flight, plus the frame record, fit.

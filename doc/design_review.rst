@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and who worked concrete cases through it. Each finding below is stated in the
 project's terms with its failing case, severity, fix and the test or run that
-covers it. A finding whose covering test has not landed is listed under
-Known issues in the README.
+covers it. Rows 12 to 16 came from a second reading of the requirements and
+the plan. A finding whose covering test has not landed, or still fails, is
+listed under Known issues in the README.
 
 .. list-table::
    :header-rows: 1
@@ -63,10 +64,35 @@ Known issues in the README.
    * - 10
      - log2 flux in [0, 36) with 17 fraction bits needs 2^-29 absolute accuracy, which linear interpolation reaches only with about 16,384 table entries.
      - medium
-     - Second-order interpolation with a generated coefficient table.
-     - Log2 unit test (error bound in every table segment).
+     - Second-order interpolation with a generated coefficient table. The table now has 1,024 segments, so the unrounded result lies within 2^-32 of log2, which is 2^-12 of an LSB at the largest log2 binary point (20).
+     - Log2 unit test (error bound in every table segment, and the table checked bit for bit against a C model of its format).
    * - 11
      - History at 576 entries of about 180 bits does not fit one macro, and its reads must fit the 16-cycle interval. Node levels 0 and 1 in flops would be about 60,000 flops.
      - low
      - History kept in one 576-word single-port RAM that is read eight times and written once in each 16-cycle interval, and tiled by the RAM wrapper onto register-file macros. Levels 0 and 1 on the small SRAM and register-file macros.
      - Not yet covered: ``make synth`` has not reported the full-design counts.
+   * - 12
+     - Injection is requested while a pixel frame is on line 3, and line 4 is short. No tile has completed, so the frame emits no token, and an injector that waits for the last pixel frame's end token never starts. Every later pixel frame is then dropped.
+     - high
+     - The injector starts when no pixel frame is open and every pixel frame that started has either released its bank without a token or had its end token leave the ensemble.
+     - Top-level test ``review_inject_discard`` (a short line and a missing line before the first tile, and a short line after the first band).
+   * - 13
+     - Frames scored before any bank is LIVE read a bank that is being loaded. Random power-up words give double-bit errors that set its sticky corrupt bit, so after a good load and a swap every decision is invalid.
+     - high
+     - A frame that started with no LIVE bank counts no ECC event and marks no bank corrupt. Its decision is invalid through the no-model flag.
+     - Top-level test ``review_no_model`` (pixels from power-up with random memory contents, two loads while bands complete, then a swap).
+   * - 14
+     - Frame 10 applies geometry B and frame 11 geometry C with one idle cycle between them. If frame 10's end clears the pending reset late, frame 11's request is lost and frame 12 compares against frame 10. A HIST_CLR during frame 10 is lost the same way.
+     - high
+     - The pending bit clears at a flagged frame's accepted last beat unless a new request arrived after that frame's start. The history unit applies the reset when that frame's end token reaches it.
+     - Top-level test ``review_hist_pending`` (applies on consecutive frames, a HIST_CLR ahead of and inside a flagged frame, one on a flagged frame's last beat).
+   * - 15
+     - A one-tile injected frame is decided while the last pixel frame's decision waits for edge e0 + L, and a trigger unit that keeps the latest decision drives the pin from the injected result.
+     - high
+     - The trigger unit takes only a pixel decision that carries the frame number of the frame it times, and never an injected one.
+     - Top-level test ``review_inject_decision`` (one tile in the last band, injection requested on the last line, injected result opposite to the pixel result, both ways).
+   * - 16
+     - The scrubber finds a double-bit word in a READY bank, which stays READY, and the next swap makes it LIVE in place of a good bank.
+     - high
+     - An uncorrectable word in a READY bank returns it to EMPTY with ``IRQ_BANK_LOST`` and its corrupt bit set, resolved before a swap in the same cycle, so the swap stays pending.
+     - Top-level test ``review_ready_corrupt`` (a single-bit and then a double-bit fault in a READY bank under the scrubber, then a swap request).

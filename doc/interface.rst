@@ -486,21 +486,25 @@ its own included, are hits. Only accepted pixel frames drive ``trigger_o``.
 Injected frames are decided the same way, and their trigger flag appears in
 the record only.
 
-The trigger unit times each accepted pixel frame from its last beat and takes
-the first decision of a pixel frame that arrives while that frame waits. An
-injected frame's decision is never taken, even when it arrives while a pixel
-frame waits for edge e0 + L, so the pin follows the pixel frame's own
-decision.
+The trigger unit times each accepted pixel frame from its last beat. It
+keeps that frame's number and takes a decision only when it is a pixel
+frame's decision, it arrives while the frame waits for edge e0 + L, and its
+frame number equals the waiting frame's number. Every other decision is
+ignored by the trigger unit. An injected frame's decision is therefore never
+taken, even when it arrives while a pixel frame waits, so the pin follows the
+pixel frame's own decision.
 
 The latency budget makes every pixel decision arrive in time, and a checker
 asserts it in simulation. If a pixel frame's decision has nevertheless not
 arrived in time to set ``trigger_o`` at edge e0 + L, the pin stays low for
 that frame, ``STATUS.TRIG_LATE`` is set, ``CNT_TRIG_LATE`` counts the frame
-and ``IRQ_TRIG_LATE`` is raised. The late decision is dropped when it
-arrives before the next accepted pixel frame's last beat. One that arrives
-later is taken for that next frame, because the trigger unit does not know
-which frame a decision belongs to. ``STATUS.TRIG_LATE`` stays set until
-``CTRL.CNT_CLR``.
+and ``IRQ_TRIG_LATE`` is raised. The late decision is dropped whenever it
+arrives, also after the next accepted pixel frame's last beat, because its
+frame number differs from the number of any later frame. It never sets the pin
+for another frame. ``STATUS.TRIG_LATE`` stays set until ``CTRL.CNT_CLR``.
+
+Frame numbers are compared in all 32 bits, so a decision could only be taken
+for a wrong frame 2^32 frame starts after its own.
 
 Model store
 -----------
@@ -529,14 +533,40 @@ RETIRING (4), shown in ``STATUS``. Both are EMPTY after reset.
 - ``MODEL_IDn`` reads the model ID of a READY, LIVE or RETIRING bank and 0
   while the bank is EMPTY or LOADING.
 
-The scrubber reads one stored word every ``SCRUB_INTERVAL`` cycles (0 stops it)
-in cycles the lanes leave free, walking every word of each bank that is READY,
-LIVE or RETIRING. A correctable word is rewritten, and it is counted in
-``CNT_ECC_CORR`` when the rewrite is made. A load that starts into the bank
-before the rewrite is made, or in the same cycle, drops the rewrite, which is
-then not counted, so the loader owns the bank from its first cycle. A bank
-that becomes EMPTY before the rewrite drops it the same way. An
-uncorrectable word found by the scrubber or by a tree evaluation is counted in
+The scrubber walks every word of each bank that is READY, LIVE or RETIRING,
+which we call a scrubbed bank. A bank holds W = ``TREES`` * (2^(``DEPTH``+1) - 1)
+words (1,984 at the small build), and the walk visits them in the order of the
+image's tree words. After a bank's last word the walk goes on at word 0 of
+the other bank when that bank is scrubbed, and at word 0 of the same bank
+otherwise. In a cycle in which the walk's bank is not scrubbed, the walk moves
+to word 0 of the other bank.
+
+The scrubber reads the walk's next word in the first cycle in which all of
+these hold:
+
+- ``SCRUB_INT`` is not 0 and at least ``SCRUB_INT`` cycles have passed since
+  its previous read (0 stops the scrubber);
+- the walk's bank is scrubbed and no load starts into it in that cycle;
+- no rewrite of its own is waiting;
+- no tree evaluation and no loader write uses the word's memory in that cycle.
+
+Reads are pipelined, so with no tree evaluation, no load and no correctable
+word they are exactly ``SCRUB_INT`` cycles apart for every interval from 1,
+and a pass over S scrubbed banks takes S * W * ``SCRUB_INT`` cycles (3,968
+cycles for both banks at the small build and an interval of 1).
+
+A correctable word is rewritten with its corrected code word. The rewrite
+goes ahead of the scrubber's next read and is made 5 cycles after the read
+when no tree evaluation or loader write meets it. It delays the reads after it
+by at most one cycle. The word is counted in ``CNT_ECC_CORR`` when the rewrite
+is made. A load that starts into the bank before the rewrite is made, or in
+the same cycle, drops the rewrite, which is then not counted, so the loader
+owns the bank from its first cycle. A bank that becomes EMPTY before the
+rewrite drops it the same way. A word read from a bank that stops being
+scrubbed or starts loading before the read's result is checked is not
+reported at all.
+
+An uncorrectable word found by the scrubber or by a tree evaluation is counted in
 ``CNT_ECC_UNCORR`` and sets the bank's sticky corrupt bit, which only a
 successful load into that bank clears. Lane corrections are counted once per
 tree evaluation that corrected at least one word. Tree evaluations of a frame
@@ -614,7 +644,10 @@ Stored words carry a Hsiao (39,32) code. ``ECC_INJ`` arms a test fault: the
 next time the loader writes body word ``ECC_INJ_WORD`` (counting from 0 at the
 first tree word), it flips stored bit ``BIT_A`` of the 39-bit code word (bits
 31:0 data, 38:32 check bits), and also ``BIT_B`` when ``DOUBLE`` is set. The
-``ARM`` bit reads 1 until the fault is written.
+fault flips the set of named bits, so with ``BIT_B`` equal to ``BIT_A`` only
+that bit flips and the stored word is correctable. A bit number above 38 names
+no stored bit and flips nothing. The ``ARM`` bit reads 1 until the fault is
+written.
 
 Records
 -------
@@ -631,7 +664,7 @@ word     contents
 4        model ID (0 with no model)
 5        bits 6:0 tiles in the frame, bit 8 bank
 6        feature default flags
-7        persistence history, bit 0 this frame (frame records)
+7        the last n persistence entries with bit 0 this frame and zero above (frame records), zero (tile records)
 8-11     scores of classes 0 to 3, sign-extended
 12-15    zero
 16-47    features 0 to 31, sign-extended
@@ -667,28 +700,74 @@ Feature injection
 ``CTRL.INJECT`` replays ``INJ_FRAMES`` frames of ``INJ_TILES`` feature vectors
 from ``INJ_ADDR`` (16-byte aligned) in place of the feature engine. A vector is
 32 little-endian 32-bit words, feature i in word i as a sign-extended 24-bit
-value, and vectors follow each other with no gap, frame by frame. Bits 31:24
-of a word are ignored.
+value, and vectors follow each other with no gap, frame by frame, so frame j
+starts at ``INJ_ADDR + 128 * INJ_TILES * j``. Bits 31:24 of a word are
+ignored. An injected vector carries no default flags (``FFLAGS`` is 0).
+
+The request is accepted when no injection is active, ``INJ_FRAMES`` is not 0
+and ``INJ_TILES`` is 1 to 64. An accepted request sets ``STATUS.INJ_ACTIVE``
+and clears ``INJ_STATUS``. A refused request raises ``IRQ_INJ_ERR`` and
+changes nothing else, so a running injection continues and ``INJ_STATUS``
+keeps its value.
+
+We hand the pipeline over from pixel frames to injected frames as follows:
 
 - The pixel frame in progress when the request is written finishes normally.
   A pixel frame whose ``tuser`` beat is transferred at or after the edge of
   the request is dropped, and so is every pixel frame that starts until
   injection ends.
-- Injection starts once the last pixel frame's decision has been made.
-  Injected frames take a frame number, a timestamp, a bank (a pending swap is
-  taken) and the live set at their start, like pixel frames, and carry the
-  injected flag.
+- Injection starts once no pixel frame is open at the ingress and every
+  earlier pixel frame has left the pipeline. A frame that emitted tokens has
+  left when its frame end leaves the ensemble, after its decision and records
+  are made. A frame discarded before any of its tiles was scored emits no
+  token and has left as soon as it is discarded. A request during a frame
+  that a short line then discards before its first band is complete
+  therefore starts injection right after the discarding beat.
+  The first read burst at ``INJ_ADDR`` is never issued before this point.
+- Each injected frame takes a frame number, a timestamp, a bank (a pending
+  swap is taken) and the live set at its start, like a pixel frame. It carries
+  the injected flag, and its tile count is ``INJ_TILES`` whatever the live
+  geometry says.
 - The first injected frame and the first pixel frame after injection carry
   the clear-persistence flag.
 - Injected frames bypass history and never drive ``trigger_o``. Vectors are
   issued only when the record buffer has room for their records, so injected
   records are not dropped for buffer space (the ring can still be full).
-- A read error aborts the injection. The injected frame in progress ends as
-  discarded, so it gets no decision and no frame record (tile records already
-  made are still written). ``INJ_STATUS.ERR`` and ``IRQ_INJ_ERR`` follow, and
-  pixel frames resume as after a normal end.
-- ``CTRL.INJECT`` while injection is active, or with ``INJ_FRAMES`` = 0 or
-  ``INJ_TILES`` outside 1 to 64, is refused with ``IRQ_INJ_ERR``.
+- Injection ends when the last injected frame's end has left the ensemble,
+  after its decision and records are made. ``STATUS.INJ_ACTIVE`` then clears
+  and ``IRQ_INJ_DONE`` is raised. A pixel frame whose ``tuser`` beat is
+  transferred at or after the edge at which ``INJ_ACTIVE`` clears is
+  processed normally.
+
+``INJ_STATUS`` bits 15:0 count the injected frames of the current or last
+injection that were decided. Each also adds to ``CNT_INJECTED`` and
+``CNT_DECIDED``.
+
+Read errors
+~~~~~~~~~~~
+
+A read beat with ``rresp`` other than OKAY aborts the injection at that beat.
+Only the vectors of the frame in progress are read, and their beats arrive in
+address order, so the failing beat is the first beat of that frame whose
+response is not OKAY. The outcome is:
+
+- Every vector of the frame in progress that was read completely before the
+  failing beat is scored as usual, and its tile record is written in record
+  mode 2.
+- The vector that holds the failing beat and every later vector of the frame
+  are not scored. The frame still ends, with its frame end marked discarded,
+  so every unit after the injector sees a complete frame. It gets no decision
+  and no frame record, is not counted in ``INJ_STATUS``, ``CNT_INJECTED`` or
+  ``CNT_DECIDED``, and releases its bank like a discarded pixel frame.
+- No later frame is read or started. Beats of bursts already issued are
+  taken and dropped.
+- ``INJ_STATUS.ERR`` is set and ``IRQ_INJ_ERR`` is raised at the failing
+  beat. Later failing beats of the same injection raise nothing more, and no
+  counter records the error.
+- The injection then ends as after its last frame: when the discarded frame's
+  end has left the ensemble, ``INJ_ACTIVE`` clears, ``IRQ_INJ_DONE`` is raised
+  and pixel frames resume. ``INJ_STATUS`` keeps the error and the count of
+  frames decided before the abort until the next accepted request.
 
 Registers
 ---------
@@ -752,7 +831,7 @@ field.
      - INJ_STATUS
      - RO
      - 0
-     - 15:0 frames injected by the current or last injection, 31 ERR
+     - 15:0 injected frames decided in the current or last injection, 31 ERR (read error)
    * - 0x028
      - FRAME_NUM
      - RO
@@ -842,7 +921,7 @@ field.
      - SCRUB_INT
      - RW
      - 0
-     - 23:0 cycles per word, 0 off
+     - 23:0 cycles between scrub reads, 0 off
    * - 0x09C
      - ECC_INJ
      - RW
@@ -1010,6 +1089,14 @@ below means that edge is also the one that transfers the named beat.
      - The swap is resolved first. The load then targets the bank that is not LIVE after it, which is the old LIVE bank, now RETIRING, and the load waits until no frame holds it.
    * - ``CTRL.INJECT`` and a ``tuser`` beat
      - A frame whose ``tuser`` beat is transferred at the edge of the request or later is dropped.
+   * - ``CTRL.INJECT`` during a pixel frame
+     - The frame finishes. Injection starts after its frame end has left the ensemble, or right after it is discarded if none of its tiles was scored.
+   * - ``CTRL.INJECT`` while injection is active
+     - Refused with ``IRQ_INJ_ERR``. The running injection and ``INJ_STATUS`` are unchanged.
+   * - Injection read error and a tile being scored
+     - Vectors read completely before the failing beat are scored. The frame ends discarded, and the injection ends when that frame end has left the ensemble, with ``IRQ_INJ_ERR`` and then ``IRQ_INJ_DONE``.
+   * - End of injection and a ``tuser`` beat
+     - A frame whose ``tuser`` beat is transferred at or after the edge at which ``STATUS.INJ_ACTIVE`` clears is processed. An earlier one is dropped.
    * - ``RING_RD`` write and a record being made
      - The recorder uses the value before the write for a record made in the cycle of the write edge, so such a record can be dropped as overflow although the write frees a slot.
    * - W1C clear and the same status bit being set
@@ -1017,13 +1104,15 @@ below means that edge is also the one that transfers the named beat.
    * - ``CTRL.CNT_CLR`` and a counted event
      - The counter reads 1 after the clear.
    * - Scrub access and a loader write
-     - They never meet on a bank, because the scrubber only visits banks that are READY, LIVE or RETIRING and the loader only writes a LOADING bank. A scrub rewrite whose bank starts loading before it is made, or in the same cycle, is dropped and not counted. On the shared memory port a tree evaluation goes first, then the loader, then the scrubber.
+     - They never meet on a bank, because the scrubber only visits banks that are READY, LIVE or RETIRING and the loader only writes a LOADING bank. A scrub rewrite whose bank starts loading before it is made, or in the same cycle, is dropped and not counted. On the shared memory port a tree evaluation goes first, then the loader, then a scrub rewrite, then a scrub read.
    * - Uncorrectable word found in a READY bank and a swap
      - The find goes first. The bank becomes EMPTY, the swap is not taken and stays pending, and the frame keeps the LIVE bank it would have had without the request.
    * - Uncorrectable word found in a READY bank and ``CTRL.LOAD``
      - The bank becomes EMPTY first, and the load picks its target from the bank states after that. A successful load into the bank clears its corrupt bit.
    * - Injected decision while a pixel frame waits for its trigger time
      - The injected decision is not taken. The pin follows the pixel frame's decision.
+   * - Late pixel decision while the next pixel frame waits for its trigger time
+     - The late decision is not taken, because its frame number differs from the waiting frame's. The waiting frame takes only its own decision, and the late frame has already been reported by ``STATUS.TRIG_LATE``.
    * - Load and injection reads
      - Both share the read master. Their bursts interleave in a free order, and each sees its own data in order.
    * - ``CTRL.HIST_CLR`` during a frame

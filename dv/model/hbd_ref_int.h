@@ -104,7 +104,6 @@ struct hbd_ref {
   /* registers */
   uint32_t shadow[C_REGS], live[C_REGS];
   uint32_t irq_status, irq_enable;
-  uint32_t irq_unknown;   /* status bits the model cannot predict */
   uint32_t load_status, load_status_mask;
   uint32_t inj_status;
   uint32_t frame_num;
