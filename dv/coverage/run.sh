@@ -224,9 +224,7 @@ built=$(date +%s)
 # Every run keeps the seed and plusargs of its test script. The top-level
 # tests go first because they are the longest.
 for top in default small; do
-  for test in main accuracy stress reset corners glitch history review_empty review_inject \
-    review_store review_geometry scrub recorder_t64 recorder_overflow recorder_error \
-    store_errors store_blanking rate records_hold; do
+  for test in $(bash dv/tb/run.sh "$top" --list); do
     seed=$(($(printf '%s' "$top/$test" | cksum | cut -d' ' -f1) % 100000 + 1))
     mkdir -p "$out/runs/top_${top}_$test"
     run "top_${top}_$test" "top_$top" "top_$top:$test" +test="$test" \
