@@ -57,5 +57,11 @@ mutants:
 # SYNTHESIS AND TIMING (ASAP7, outside CI): make synth, make synth-units
 include syn/synth.mk
 
+# PLACE AND ROUTE (ASAP7, outside CI): make pnr, make pnr PNR_UNIT=ingress
+include syn/pnr.mk
+
+# GATE LEVEL (small-build netlist, outside CI): make gates
+include dv/gate/gate.mk
+
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,0 +1,77 @@
+PNR_WORK    ?= $(abspath $(BUILD_DIR)/pnr)
+PNR_CORES   ?= 2
+PNR_RTL     := $(abspath $(sort $(wildcard rtl/hbd_*.v)))
+PNR_DEFAULT := PIXEL_W 16 TILE_MAX 512 LANES 16 TREES 256 DEPTH 6
+PNR_SMALL   := PIXEL_W 12 TILE_MAX 64 LANES 4 TREES 64 DEPTH 4
+
+# UNITS
+# Every unit is laid out alone with syn/config.mk and syn/constraint.sdc. The
+# widths below are those the default build passes down, taken from its
+# elaborated hierarchy. A module instantiated at several widths is laid out
+# at its widest, and hbd_scorer only at the small build.
+PNR_UNITS := crc32 ingress recorder rst_sync trigger axi_rd injector regs model_store \
+             moments_beat moments_seg moments_acc moments_mul history \
+             mul_34x52 mul_43x43 div log2 features_adder features_flux \
+             tree_lane ensemble scorer_small
+
+pnr_top_crc32          := hbd_crc32
+pnr_par_crc32          :=
+pnr_top_rst_sync       := hbd_rst_sync
+pnr_par_rst_sync       :=
+pnr_top_axi_rd         := hbd_axi_rd
+pnr_par_axi_rd         :=
+pnr_top_moments_seg    := hbd_moments_seg
+pnr_par_moments_seg    := W 43
+pnr_top_moments_acc    := hbd_moments_acc
+pnr_par_moments_acc    := W 52 IN_W 43
+pnr_top_moments_mul    := hbd_moments_mul
+pnr_par_moments_mul    := A_W 18 B_W 25
+pnr_top_history        := hbd_history
+pnr_par_history        := $(PNR_DEFAULT) PREV_AT 3 MIN_AT 10
+pnr_top_mul_34x52      := hbd_mul_wide
+pnr_par_mul_34x52      := A_W 34 B_W 52
+pnr_top_mul_43x43      := hbd_mul_wide
+pnr_par_mul_43x43      := A_W 43 B_W 43
+pnr_top_div            := hbd_div
+pnr_par_div            := NUM_W 88 DEN_W 87
+pnr_top_log2           := hbd_log2
+pnr_par_log2           := IN_W 34 INT_W 6 FRAC_W 30
+pnr_top_features_adder := hbd_features_adder
+pnr_par_features_adder := W 88 LAT 3
+pnr_top_features_flux  := hbd_features_flux
+pnr_par_features_flux  := $(PNR_DEFAULT) AGE_W 79 T_TOK 1 T_HIST 3 T_MIN 10 T_LOG 1 T_LADD 7 T_OUT 78 ADD_LAT 3
+pnr_top_scorer_small   := hbd_scorer
+pnr_par_scorer_small   := $(PNR_SMALL)
+$(foreach unit,ingress recorder trigger injector regs model_store moments_beat tree_lane ensemble,\
+  $(eval pnr_top_$(unit) := hbd_$(unit))$(eval pnr_par_$(unit) := $(PNR_DEFAULT)))
+
+PNR_UNIT ?= $(PNR_UNITS)
+
+PNR_FLOW = make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+  DESIGN_NAME=$(pnr_top_$*) DESIGN_NICKNAME=$* WORK_HOME=$(PNR_WORK)/$* NUM_CORES=$(PNR_CORES) \
+  VERILOG_FILES="$(PNR_RTL)" VERILOG_TOP_PARAMS="$(pnr_par_$*)"
+PNR_LOG = $(PNR_WORK)/$*/logs/asap7/$*/base
+
+.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-sta-,$(PNR_UNITS))
+
+# LAYOUT AND SIGN-OFF TABLE
+pnr: $(addprefix pnr-,$(PNR_UNIT))
+	python3 syn/pnr_summary.py $(PNR_WORK) $(PNR_UNIT)
+
+# Times and tabulates layouts that have already finished, without running the flow.
+pnr-report: $(addprefix pnr-sta-,$(PNR_UNIT))
+	python3 syn/pnr_summary.py $(PNR_WORK) $(PNR_UNIT)
+
+# A unit whose flow fails leaves no timing log, and the table reports it.
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at the OpenROAD flow scripts"; exit 1; }
+	@mkdir -p $(PNR_WORK)/$*
+	@rm -f $(PNR_LOG)/pnr_sta.log
+	@echo "pnr $* ($(pnr_top_$*) $(pnr_par_$*))"
+	@( $(PNR_FLOW) > $(PNR_WORK)/$*/flow.log 2>&1; echo "exit $$?" >> $(PNR_WORK)/$*/flow.log )
+	@grep -qx 'exit 0' $(PNR_WORK)/$*/flow.log && $(MAKE) --no-print-directory pnr-sta-$* \
+	  || echo "pnr $* failed, see $(PNR_WORK)/$*/flow.log"
+
+$(addprefix pnr-sta-,$(PNR_UNITS)): pnr-sta-%:
+	@$(PNR_FLOW) RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) RUN_LOG_NAME_STEM=pnr_sta run > /dev/null 2>&1 \
+	  || echo "pnr $* timing step failed, see $(PNR_LOG)/pnr_sta.log"
