@@ -18,6 +18,9 @@ pnr_top_crc32          := hbd_crc32
 pnr_par_crc32          :=
 pnr_top_rst_sync       := hbd_rst_sync
 pnr_par_rst_sync       :=
+# Two flops at the shared utilization give a 2 um2 core that cannot hold the
+# flops and tap cells, so this unit alone gets a larger core.
+pnr_opt_rst_sync       := CORE_UTILIZATION=5
 pnr_top_axi_rd         := hbd_axi_rd
 pnr_par_axi_rd         :=
 pnr_top_moments_seg    := hbd_moments_seg
@@ -40,6 +43,9 @@ pnr_top_features_adder := hbd_features_adder
 pnr_par_features_adder := W 88 LAT 3
 pnr_top_features_flux  := hbd_features_flux
 pnr_par_features_flux  := $(PNR_DEFAULT) AGE_W 79 T_TOK 1 T_HIST 3 T_MIN 10 T_LOG 1 T_LADD 7 T_OUT 78 ADD_LAT 3
+# The 2,048-word leaf macro is 167 um tall, taller than the square core that
+# the shared utilization gives, so the lane gets a larger core.
+pnr_opt_tree_lane      := CORE_UTILIZATION=25
 pnr_top_scorer_small   := hbd_scorer
 pnr_par_scorer_small   := $(PNR_SMALL)
 $(foreach unit,ingress recorder trigger injector regs model_store moments_beat tree_lane ensemble,\
@@ -49,7 +55,7 @@ PNR_UNIT ?= $(PNR_UNITS)
 
 PNR_FLOW = make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   DESIGN_NAME=$(pnr_top_$*) DESIGN_NICKNAME=$* WORK_HOME=$(PNR_WORK)/$* NUM_CORES=$(PNR_CORES) \
-  VERILOG_FILES="$(PNR_RTL)" VERILOG_TOP_PARAMS="$(pnr_par_$*)"
+  VERILOG_FILES="$(PNR_RTL)" VERILOG_TOP_PARAMS="$(pnr_par_$*)" $(pnr_opt_$*)
 PNR_LOG = $(PNR_WORK)/$*/logs/asap7/$*/base
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-sta-,$(PNR_UNITS))

@@ -82,15 +82,20 @@ python3 dv/tb/tb_cases.py "$out/cases" $cases > "$out/cases.log" 2>&1 || {
   echo "$passed passed, $failed failed"
   exit 1
 }
+# The flat netlist verilates to about 120 files of C++. Each is compiled on its
+# own and at low optimization, because the default grouping into one compile
+# unit per build job makes units of tens of megabytes that build too slowly.
 obj=$out/obj
-verilator --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps \
+verilator --binary --timing --assert -j "${GATE_JOBS:-4}" --output-groups 1000 \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+  -Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps \
   --x-initial unique --x-assign unique \
   --top-module tb_top --Mdir "$obj" -o Vtb_top \
   $(grep -E '^-G' rtl/build_small.f) \
   dv/gate/hbd_top.v "$out/hbd_top_flat.v" syn/models/*.v \
   dv/tb/hbd_tb_pkg.sv dv/tb/hbd_tb_axi_rd_mem.sv dv/tb/hbd_tb_axi_wr_mem.sv dv/tb/tb_top.sv \
   dv/tb/tb_*.cpp dv/model/hbd_ref_*.c \
-  -CFLAGS "-O2 -std=c++20 -I$root/dv/model -I$root/sw -I$root/dv/tb" \
+  -CFLAGS "-O1 -std=c++20 -I$root/dv/model -I$root/sw -I$root/dv/tb" \
   -LDFLAGS -lquadmath \
   > "$out/build.log" 2>&1
 if [ $? -ne 0 ]; then
