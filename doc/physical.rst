@@ -101,9 +101,160 @@ flow's synthesis and runs two checks on the netlist:
   cycles and checks for 64 cycles after release that ``trigger_o``, ``irq_o``
   and every valid, ready and response output is 0 or 1
   (``dv/gate/tb_reset.v``);
-- Verilator runs the top-level ``main`` test on a flat netlist, in which
-  Yosys has given each cell its Liberty function. ``dv/gate/hbd_top.v`` is a
-  parameter shell that lets ``tb_top`` instantiate the netlist.
+- Verilator runs a top-level test (``main`` unless ``GATE_TEST`` names
+  another) on a flat netlist, in which Yosys has given each cell its Liberty
+  function. ``dv/gate/hbd_top.v`` is a parameter shell that lets ``tb_top``
+  instantiate the netlist.
 
 The bound checkers of ``dv/bind`` refer to RTL signals that the flat netlist
 does not keep, so the gate-level test runs without them.
+
+Results
+-------
+
+Every figure below was measured by ``make pnr`` (or ``make pnr-report`` on a
+finished layout) at 2,778 ps. Slacks are in ps, and the TNS was 0 at both
+corners in every row. Each unit was laid out from the state named in the
+table, and a unit whose RTL changed later is reported at that state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - state
+     - cells
+     - macros
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - unrouted
+   * - ``crc32``
+     - main 6cc11af
+     - 1,572
+     - 0
+     - 1,333
+     - 176
+     - 1,670
+     - 77
+     - 0
+     - 0
+   * - ``ingress``
+     - main 6cc11af
+     - 4,641
+     - 0
+     - 899
+     - 57
+     - 1,016
+     - 29
+     - 0
+     - 0
+   * - ``recorder``
+     - main 6cc11af
+     - 15,312
+     - 4
+     - 797
+     - 72
+     - 1,374
+     - 1.5
+     - 0
+     - 0
+   * - ``trigger``
+     - wip/ctrl 26cf762
+     - 204
+     - 0
+     - 1,600
+     - 86
+     - 1,791
+     - 39
+     - 0
+     - 0
+   * - ``rst_sync``
+     - main e1bfa76
+     - 9
+     - 0
+     - 1,764
+     - 73
+     - 1,861
+     - 34
+     - 0
+     - 0
+   * - ``moments_beat``
+     - main e1bfa76
+     - 12,532
+     - 0
+     - 667
+     - 57
+     - 1,378
+     - 27
+     - 0
+     - 0
+   * - ``moments_seg``
+     - main e1bfa76
+     - 991
+     - 0
+     - 1,198
+     - 116
+     - 1,594
+     - 56
+     - 0
+     - 0
+   * - ``moments_mul``
+     - main e1bfa76
+     - 2,992
+     - 0
+     - 740
+     - 62
+     - 1,393
+     - 30
+     - 0
+     - 0
+   * - ``features_adder``
+     - main e1bfa76
+     - 1,621
+     - 0
+     - 1,656
+     - 60
+     - 1,809
+     - 28
+     - 0
+     - 0
+   * - ``moments_acc``
+     - main e1bfa76
+     - 2,620
+     - 0
+     - 219
+     - 104
+     - 703
+     - 52
+     - 0
+     - 0
+
+Every row passes. The worst setup path of most units is the recovery check
+from ``rst_n`` to an asynchronous set or reset pin. In ``moments_acc`` it is
+the combinational path from the ``f4_col`` inputs to the ``f4_sum`` outputs,
+which carries both port delays because the unit is laid out alone.
+
+The other units were not laid out. ``tree_lane`` was stopped in macro
+placement when time ran out, and ``axi_rd``, ``injector``,
+``regs``, ``model_store``, ``history``, both multipliers, ``div``, ``log2``,
+``features_flux``, ``ensemble`` and ``scorer_small`` did not finish or did
+not start. The units of ``hbd_moments`` and ``hbd_features`` that are laid
+out do not cover their glue logic.
+
+The gate-level runs are the steps of ``make gates`` on the small build at
+wip/scorer c670b1e, whose netlist has 213,379 cells. The script's first
+Verilator build was stopped because it grouped the model into a few very
+large compile units, and the build was finished by hand with the options
+that ``dv/gate/run.sh`` now passes. The reset check passed in Icarus with all ten outputs
+known for 64 cycles, and the same testbench with reset held at X fails, as
+it must. The top-level ``smoke`` test on the flat netlist failed 44 of its
+255 checks. Words 0 to 8 of every record were wrong and ``trigger_o`` never
+rose, while the RTL with the same macro models (``-DHBD_ASAP7``) passed all
+255 checks. The cause has not been found. ``main`` on the netlist was
+failing in the same way when it was stopped.
+
+The ASAP7 fast-corner library has timing arcs on its XOR, XNOR and half-adder
+cells that the slow-corner library lacks, and OpenSTA warns (STA-1111) for
+each. How the BC figures treat those arcs was not checked.
