@@ -5,17 +5,17 @@ SYN_ENV   := HBD_SYN_WORK=$(SYN_WORK)
 
 # UNITS
 # Name, top module and parameters of every unit that is timed on its own.
-SYN_UNITS := mul_43x52 mul_36x56 div log2 crc32 moments ingress features \
+SYN_UNITS := mul_34x52 mul_43x43 div log2 crc32 moments ingress features \
              tree_lane scorer ensemble model_store recorder regs
 
-syn_top_mul_43x52 := hbd_mul_wide
-syn_par_mul_43x52 := A_W 43 B_W 52
-syn_top_mul_36x56 := hbd_mul_wide
-syn_par_mul_36x56 := A_W 36 B_W 56
+syn_top_mul_34x52 := hbd_mul_wide
+syn_par_mul_34x52 := A_W 34 B_W 52
+syn_top_mul_43x43 := hbd_mul_wide
+syn_par_mul_43x43 := A_W 43 B_W 43
 syn_top_div       := hbd_div
 syn_par_div       := NUM_W 88 DEN_W 87
 syn_top_log2      := hbd_log2
-syn_par_log2      := IN_W 36
+syn_par_log2      := IN_W 34 INT_W 6 FRAC_W 34
 syn_top_crc32     := hbd_crc32
 syn_par_crc32     :=
 $(foreach unit,moments ingress features tree_lane scorer ensemble model_store recorder regs,\
