@@ -161,13 +161,23 @@ table, and a unit whose RTL changed later is reported at that state.
      - 0
      - 0
    * - ``trigger``
-     - wip/ctrl 26cf762
-     - 204
+     - main b040b76
+     - 440
      - 0
-     - 1,600
-     - 86
-     - 1,791
-     - 39
+     - 1,585
+     - 99
+     - 1,785
+     - 44
+     - 0
+     - 0
+   * - ``axi_rd``
+     - wip/inj 41f7758
+     - 1,380
+     - 0
+     - 906
+     - 101
+     - 1,021
+     - 46
      - 0
      - 0
    * - ``rst_sync``
@@ -237,7 +247,7 @@ the combinational path from the ``f4_col`` inputs to the ``f4_sum`` outputs,
 which carries both port delays because the unit is laid out alone.
 
 The other units were not laid out. ``tree_lane`` was stopped in macro
-placement when time ran out, and ``axi_rd``, ``injector``,
+placement when time ran out, and ``injector``,
 ``regs``, ``model_store``, ``history``, both multipliers, ``div``, ``log2``,
 ``features_flux``, ``ensemble`` and ``scorer_small`` did not finish or did
 not start. The units of ``hbd_moments`` and ``hbd_features`` that are laid
