@@ -247,11 +247,11 @@ the combinational path from the ``f4_col`` inputs to the ``f4_sum`` outputs,
 which carries both port delays because the unit is laid out alone.
 
 The other units were not laid out. ``tree_lane`` was stopped in macro
-placement when time ran out, and ``injector``,
-``regs``, ``model_store``, ``history``, both multipliers, ``div``, ``log2``,
-``features_flux``, ``ensemble`` and ``scorer_small`` did not finish or did
-not start. The units of ``hbd_moments`` and ``hbd_features`` that are laid
-out do not cover their glue logic.
+placement when time ran out, and ``injector``, ``regs``, ``model_store``,
+``history``, both multipliers, ``div``, ``log2``, ``features_flux``,
+``ensemble`` and ``scorer_small`` did not finish or did not start. The units
+of ``hbd_moments`` and ``hbd_features`` that are laid out do not cover their
+glue logic.
 
 The gate-level runs are the steps of ``make gates`` on the small build at
 wip/scorer c670b1e, whose netlist has 213,379 cells. The script's first
