@@ -96,7 +96,7 @@ tests=dv/unit
 build features $unit -j 4 -Idv/model \
   --output-split 8000 --output-split-cfuncs 200 --top-module tb_features \
   -GPIXEL_W=16 -GTILE_MAX=512 -GLANES=16 -GTREES=256 -GDEPTH=6 \
-  -CFLAGS "-O2 -I$root/dv/model" -LDFLAGS -lquadmath -LDFLAGS -lm \
+  -CFLAGS "-O2 -I$root/dv/model -I$root/dv/unit/log2" -LDFLAGS -lquadmath -LDFLAGS -lm \
   rtl/hbd_ram_sp.v rtl/hbd_fifo.v rtl/hbd_lzc.v rtl/hbd_norm.v \
   rtl/hbd_mul_wide.v rtl/hbd_div.v rtl/hbd_log2_rom.v rtl/hbd_log2.v \
   rtl/hbd_features_adder.v rtl/hbd_features_shape.v rtl/hbd_features_flux.v \
