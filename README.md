@@ -22,8 +22,9 @@ one 360 MHz clock on ASAP7.
 ```
 
 The specification is `doc/interface.rst`, the microarchitecture
-`doc/architecture.rst` and the design-review table `doc/design_review.rst`.
-Software sees the block through `sw/hbd_regs.h`.
+`doc/architecture.rst`, the design-review table `doc/design_review.rst` and
+the layout flow `doc/physical.rst`. Software sees the block through
+`sw/hbd_regs.h`.
 
 ## Features
 
@@ -32,19 +33,29 @@ Software sees the block through `sw/hbd_regs.h`.
   clamp, saturation flag and bright threshold.
 - Exact moments M00 to M02 for the all-pixel and bright sets, bright and
   saturated counts and the peak, per tile, with split carries.
-- 32-slot feature vectors (25 used) in 24-bit fixed point, rounded once to
+- 32-slot feature vectors (25 used) in 24-bit fixed point, each binary point
+  the largest that the feature's proven range allows, rounded once to
   nearest-even from exact central moments, with empty-set defaults and flags,
-  and temporal features from an 8-frame history.
+  and temporal features from an 8-frame history. The log2 unit interpolates a
+  1,024-segment table to second order.
+- A threshold conversion rule for ground tools (specification, Model image)
+  under which a floating-point scorer given the block's features reproduces
+  its decisions exactly.
 - 16 tree lanes in lockstep, one level per stage group, per-level memories
-  holding both model banks, Hsiao (39,32) SECDED on every word.
+  holding both model banks, Hsiao (39,32) SECDED on every word, and per-lane
+  registered copies of every shared read and maintenance signal.
 - Exact class sums, per-class thresholds, tile and frame winners, k-of-n
   persistence, invalid decisions on uncorrectable errors or a corrupt bank.
-- Trigger pin exactly L cycles after the last beat, 256-byte records in a
-  memory ring with overflow and write-error accounting.
+- Trigger pin exactly L cycles after the last beat, taken only from the timed
+  frame's own decision, with a status bit, counter and interrupt for a late
+  decision. 256-byte records in a memory ring with overflow and write-error
+  accounting.
 - Model store with two banks, AXI4 loader with header and CRC-32 checks, swap
-  at start of frame, background scrubber, ECC fault injection for tests.
-- Feature injection from memory, APB4 registers with a shadowed set applied
-  at start of frame, counters and a level interrupt.
+  at start of frame, a pipelined background scrubber, loss of a READY bank on
+  an uncorrectable word, ECC fault injection for tests.
+- Feature injection from memory with a specified read-error abort, APB4
+  registers with a shadowed set applied at start of frame, counters and a
+  level interrupt.
 
 ## Layout
 
@@ -52,15 +63,18 @@ Software sees the block through `sw/hbd_regs.h`.
 |---|---|
 | `rtl/` | RTL, one module per file, `rtl/include/` localparam include files, `rtl/*.f` file lists, `rtl/gen/` the log2 table generator |
 | `sw/hbd_regs.h` | C register header |
-| `dv/bind/` | bound SystemVerilog checkers, one per unit and one on the top's ports |
+| `dv/bind/` | bound SystemVerilog checkers, one per unit and one on the top's ports with the corner-case cover points |
 | `dv/unit/` | unit testbenches with their own C references |
-| `dv/tb/` | top-level testbench, DPI-C sequencer and scoreboard |
+| `dv/tb/` | top-level testbench, DPI-C sequencer, AXI memory models and tests |
 | `dv/model/` | C reference model of the block |
 | `dv/py/` | NumPy stimulus, model-image builder, onnxruntime scorer |
+| `dv/accuracy/` | decision-accuracy run |
+| `dv/coverage/`, `dv/mutants/` | code coverage flow with its exclusions, mutation table and runner |
+| `dv/gate/` | gate-level runs of the synthesized small build |
 | `dv/tests/cases/` | case descriptions written by the project (data is generated at test time) |
 | `formal/` | SymbiYosys proofs |
-| `doc/` | specification, microarchitecture, design review |
-| `syn/` | ASAP7 flow configuration, constraints, macro models, synthesis and timing scripts |
+| `doc/` | specification, microarchitecture, design review, layout flow |
+| `syn/` | ASAP7 flow configuration, constraints, macro models, synthesis, layout and timing scripts |
 
 ## Builds
 
@@ -68,24 +82,36 @@ Software sees the block through `sw/hbd_regs.h`.
 |---|---|---|---|---|---|---|---|
 | default | `rtl/build_default.f` | 16 | 512 | 16 | 256 | 6 | 389 |
 | small | `rtl/build_small.f` | 12 | 64 | 4 | 64 | 4 | 383 |
+| middle | `rtl/build_middle.f` | 14 | 256 | 8 | 128 | 5 | 386 |
 | large | `rtl/build_large.f` | 16 | 1024 | 4 | 512 | 8 | 1291 |
+
+The 600-cycle latency target applies to the default build. L grows with
+TREES / LANES, so the large build's L is above it.
 
 ## Build and test
 
-The test command is `make ci`. It runs:
+The test command is `make ci`, which `.ci/run` calls after it installs the
+Python packages of `dv/requirements.txt` (NumPy, onnx and onnxruntime). The
+tools it needs (Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
+eqy) must be on PATH, and a missing one fails the run. `make ci` runs every
+part below to its end and closes with one `N passed, M failed` line:
 
-- `make lint`: Verilator `-Wall` and slang on the three builds;
+- `make lint`: Verilator `-Wall` and slang on the four builds;
 - `make elab`: Yosys reads the default build and fails on a latch, a
   combinational loop, an undriven or a multiply driven net;
-- `make test`: every unit test, the model's self-test, the stimulus checks and
-  the top-level CI sets of the small and default builds, each ending in an
-  `N passed, M failed` line, with a total;
-- `make formal`: every SymbiYosys proof in `formal/`.
+- `make test`: every unit test, the model's self-test, the stimulus checks
+  and the top-level CI sets of the four builds;
+- `make formal`: every SymbiYosys proof in `formal/`;
+- `make coverage`: line and branch coverage of the unit and top-level CI
+  tests, failing below 90 % or on a cover point that is not hit;
+- `make mutants`: the 30 deliberate test bugs of `dv/mutants/mutants.tsv`,
+  each applied to a copy and run against its test.
 
-`.ci/run` installs the Python packages of `dv/requirements.txt` (NumPy, onnx
-and onnxruntime) and calls `make ci`. The tools it needs (Verilator 5.052,
-slang, Yosys with read_slang, SymbiYosys) must be on PATH. A test listed in
-`dv/known_failures.txt` is reported but does not fail the run.
+A test listed in `dv/known_failures.txt` is reported but does not fail the
+run. Outside CI: `make accuracy` (decision accuracy, about 30 minutes),
+`dv/tb/run.sh default full4k` (two 4096 x 4096 frames), `make synth` and
+`make synth-units` (synthesis and timing before placement), `make pnr`
+(layout unit by unit) and `make gates` (gate-level runs).
 
 ## Measured results
 
@@ -94,24 +120,35 @@ development machine.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| features correctly rounded against double precision | 100 % of 24,072 (default), 100 % of 23,193 (small), worst 0.5 LSB | at least 99.9 %, none over 1 LSB | `make test` (top_default, top_small: accuracy) |
-| log2 features exact in the feature unit test | 99.977 % (default), 100 % (small, large), worst 1 LSB | at least 99.9 % | `make test` (features) |
-| log2 unit error | at most 0.489 x 2^-29 | below 2^-29 | `make test` (log2) |
-| tile decisions equal to the double-precision ensemble | 99.77 % of 1,280 (default, 3 disagreements), 99.92 % of 1,280 (small, 1) | at least 99.9 % | `make test` (top_default, top_small: accuracy) |
-| largest feature-to-threshold distance in a disagreement | 0.437 LSB | within 1 LSB | same |
+| tile decisions equal to the double-precision ensemble with real thresholds | 99.940 % of 21,656 (13 disagreements) | at least 99.9 % | `make accuracy` |
+| largest feature-to-threshold distance in a disagreement | 0.429 LSB | within 1 LSB | `make accuracy` |
+| features correctly rounded against double precision | 99.9997 % of 371,460, worst 0.50004 LSB (one DLOGMIN value next to a tie) | at least 99.9 %, none over 1 LSB | `make accuracy` |
+| decisions in the CI sets | accuracy 100 % of 1,280 (default and small), stress 99.92 % of 1,280 (one disagreement each) | at least 99.9 % | `make test` (top_default, top_small) |
+| two 4096 x 4096 frames | 128 of 128 decisions agree, every record and trigger equal to the model | | `dv/tb/run.sh default full4k` |
+| log2 unit error | at most 0.293 x 2^-32 over 718,545 inputs | below 2^-32 | `make test` (log2) |
+| log2 features exact in the feature unit test | 100 % (default, small, large) | at least 99.9 % | `make test` (features) |
 | scores equal to onnxruntime on the block's features | every valid record | | `make test` (top_*: onnx) |
-| latency L | 389 (default), 383 (small), constant | at most 600 at default | `make test` (top_*: rate), `make formal` (trigger) |
+| latency L | 389 (default), constant | at most 600 at default | `make test` (top_*: rate), `make formal` (trigger) |
 | triggers on their exact cycle | 10 of 10 | every one | `make test` (top_*: rate) |
 | input rate | 278,525 beats in 278,525 cycles, tready never low | 4 pixels per clock | `make test` (top_*: rate) |
-| two 4096 x 4096 frames | every record and trigger equal to the model | | `dv/tb/run.sh default full4k` |
+| middle and large builds at the top level | every record, trigger and register equal to the model | | `make test` (top_middle, top_large) |
+| record-buffer overflow with AW, W or B held in record modes 0, 1 and 2 | the first 9 records written and the rest dropped and counted | no record lost uncounted | `make test` (top_*: records_hold) |
+| scrub pass time | 2 x W x SCRUB_INT cycles at intervals 1, 2 and 8 | one word every SCRUB_INT cycles | `make test` (model_store) |
+| code coverage | 100.0 % of 3,397 lines and 99.9 % of 2,021 branches, 13 exclusions with reasons, the corner-case cover points hit | 90 % of lines and of branches | `make coverage` |
+| mutation campaign | 29 of 30 killed, 1 waived (m14), none survived | a survivor gets a test, at most two waived | `make mutants` |
+| `make ci` wall time | 49 minutes, with a layout and a synthesis run sharing the machine | about 30 minutes | `.ci/run` |
 
 ## Synthesis
 
 `make synth-units` synthesizes each unit alone through the OpenROAD flow's
 synthesis step with the ASAP7 macros (`-DHBD_ASAP7`) and times the unplaced
 netlist at the slow corner with `syn/constraint.sdc` (2,778 ps clock, port
-delays). `make synth` does the same for the whole default build. Worst setup
-slack of the units that finished, at the default build:
+delays). `make synth` does the same for the whole default build. Each tree
+lane keeps its hierarchy through synthesis, so that its registered copies of
+the shared read and maintenance signals are not merged again.
+
+Worst setup slack at the default build. Units whose RTL changed after their
+run were run again at the integrated state.
 
 | unit | cells | flops | macros | worst slack (ps) |
 |---|---:|---:|---:|---:|
@@ -119,89 +156,153 @@ slack of the units that finished, at the default build:
 | hbd_moments | 59,025 | 9,322 | 0 | 615 |
 | hbd_mul_wide 43x52 | 14,755 | 834 | 0 | 1,263 |
 | hbd_div 88/87 | 40,871 | 10,607 | 0 | 1,517 |
-| hbd_log2 | 16,313 | 1,633 | 0 | 1,477 |
-| hbd_features (with history) | 97,115 | 19,240 | 15 | 1,235 |
-| hbd_tree_lane | 13,842 | 575 | 19 | 1,283 |
+| hbd_log2 | 21,922 | 2,696 | 0 | 1,515 |
+| hbd_features (with history) | 101,980 | 20,341 | 15 | 1,067 |
+| hbd_tree_lane | 14,112 | 680 | 19 | 1,364 |
+| hbd_scorer (with 16 lanes) | 279,241 | 22,921 | 322 | 845 |
 | hbd_ensemble | 30,267 | 5,537 | 0 | 851 |
-| hbd_model_store | 9,427 | 1,592 | 0 | 1,308 |
+| hbd_model_store | 11,843 | 2,046 | 0 | 562 |
 | hbd_recorder | 14,419 | 2,750 | 4 | 1,054 |
-| hbd_regs | 11,565 | 2,068 | 0 | 997 |
+| hbd_regs | 11,625 | 2,105 | 0 | 971 |
 | hbd_crc32 | 1,461 | 32 | 0 | 1,499 |
-| hbd_scorer | refused by synthesis | | | |
+
+`make synth` on the full default build: 502,920 cells, 66,293 flops and 341
+macros with the flow's stock memory limit, worst slack +488 ps (TNS 0), on
+the path from `apb_paddr[4]` to a counter register of `hbd_regs`. This run
+was made at the scorer's timing fix, before the feature-format, register and
+scrubber changes were merged, and those units are in the table above at
+their current state.
 
 These figures are before placement, buffering and clock-tree synthesis.
+
+## Layout
+
+`make pnr` lays the block out unit by unit with the stock OpenROAD flow,
+one configuration (`syn/config.mk`) and one constraint file
+(`syn/constraint.sdc`: 2,778 ps clock, input and output delays of 30 % of
+the period on every port), and `syn/pnr_summary.py` prints the sign-off
+table. The sub-units of `hbd_moments` and `hbd_features` are laid out
+separately and `hbd_scorer` only at the small build, because the full design
+is far beyond what the flow routes here (`doc/physical.rst`). No timing
+exception is used. Every row below has every net routed, no router
+violation and a TNS of 0 at both corners. Slack is in ps.
+
+| unit | parameters | RTL state | cells | macros | WC setup | WC hold | BC setup | BC hold |
+|---|---|---|---:|---:|---:|---:|---:|---:|
+| crc32 | none | current | 1,572 | 0 | 1,333 | 176 | 1,670 | 77 |
+| ingress | default build | current | 4,641 | 0 | 899 | 57 | 1,016 | 29 |
+| recorder | default build | current | 15,312 | 4 | 797 | 72 | 1,374 | 1.5 |
+| trigger | default build | current | 440 | 0 | 1,585 | 99 | 1,785 | 44 |
+| rst_sync | none | current | 9 | 0 | 1,764 | 73 | 1,861 | 34 |
+| axi_rd | module defaults | current | 1,380 | 0 | 906 | 101 | 1,021 | 46 |
+| moments_beat | default build | current | 12,532 | 0 | 667 | 57 | 1,378 | 27 |
+| moments_seg | W 43 | current | 991 | 0 | 1,198 | 116 | 1,594 | 56 |
+| moments_mul | 18x25 | current | 2,992 | 0 | 740 | 62 | 1,393 | 30 |
+| moments_acc | W 52, IN_W 43 | current | 2,620 | 0 | 219 | 104 | 703 | 52 |
+| features_adder | W 88 | current | 1,621 | 0 | 1,656 | 60 | 1,809 | 28 |
+
+Not laid out yet: `tree_lane`, `injector` and `model_store` (stopped before
+the end of their runs), `regs`, `history`, `mul_34x52`, `mul_43x43`, `div`,
+`log2`, `features_flux`, `ensemble` and `scorer_small` (not started). The
+glue logic of `hbd_moments` and `hbd_features` is laid out in no unit.
+
+`make gates` synthesizes the small build, starts the netlist from X in
+Icarus with the ASAP7 cell models and checks that every control output
+(`trigger_o`, `irq_o` and every valid, ready and response output of the AXI
+and APB ports) is known for 64 cycles after reset, which passes. It then
+runs a top-level test on the flattened netlist in Verilator (`main` by
+default, `GATE_TEST` selects another), which fails (see the known issues).
 
 ## Known issues
 
 Each item is a missed target, a check that is not yet run, or a weakness
 found by a test, a probe or by reasoning.
 
-- Decision agreement with the double-precision ensemble is 99.77 % of 1,280
-  tile-frames at the default build, below the 99.9 % target (99.92 % at the
-  small build). The best figure came from thresholds drawn from training
-  frames of another seed; thresholds drawn from the test frames' own features
-  give 99.38 %. Every disagreement has a feature within 0.44 LSB of a
-  threshold and the features are 100 % correctly rounded, so the gap comes
-  from the 24-bit feature format. The test is listed in
-  `dv/known_failures.txt`.
-- Timing at 360 MHz is measured only on synthesized, unplaced netlists.
-  `make synth` and `make synth-hbd_scorer` fail, because the flow infers the
-  scorer's per-level vector chain (`sc_vec`, 6,400 bits) as a memory over its
-  4,096-bit limit. It is a register chain with constant indices and must be
-  written as one register per level. With the limit raised for diagnosis
-  only, the full design has 470,416 cells, 64,789 flops and 341 macros, and
-  fails by 5.8 ns. All 896 violating endpoints are level-4 and level-5 lane
-  memory address pins. Synthesis merged the 16 lanes' identical address
-  muxes into one gate per bit that drives 256 macro pins. Every other path
-  has at least 583 ps of slack. Placement did not finish in 62 minutes on the
-  scorer, so whether buffering closes this is unknown. The likely fix is to
-  register the address per lane and keep the copies apart. Full synthesis
-  takes about 40 minutes. `make pnr` (layout at both corners and gate-level
-  simulation) does not exist yet.
-- Code coverage (`make coverage`, about 11 minutes, outside `make ci`)
-  reached 99.9 % of lines and 99.7 % of branches over the unit and top-level
-  CI tests, with 15 exclusions listed with reasons in
-  `dv/coverage/exclusions.txt`. Verilator puts no coverage point on
-  continuous assignments, so about 1,000 `assign` statements (all of
-  `hbd_top.v` and `hbd_tree_lane.v`) are not measured, and toggle, expression
-  and FSM coverage were not run. Two injector arms (the feature queue refusing
-  an injected frame-start or frame-end token) are reachable only in a build
-  slower than 16 slots per tile, which the top-level testbench does not run.
-  None of the customer's corner cases has a cover property yet.
-- The mutation campaign (`make mutants`, 30 deliberate one-line faults applied
-  to copies, outside `make ci` because it takes about an hour of CPU) killed
-  28. Mutant m16 in `hbd_regs` (the ring-configuration pulse one cycle early)
-  survives and needs a new register test. Mutant m14 in `hbd_moments` is
-  waived as equivalent by reasoning, because eqy did not finish on it.
-- The two full 4096 x 4096 frames run as `dv/tb/run.sh default full4k`
-  (about 16 minutes), outside `make ci`. They passed on the current build
-  with every record and trigger matching the model and 100 % of 1,720
-  features correctly rounded, and their decision agreement with the
-  double-precision ensemble was 94.5 % of 128 tile-frames (7 disagreements,
-  each within 0.44 LSB of a threshold). The large build has unit tests but no
-  top-level test.
-- The top-level test compares `RING_WR`, `REC_INFLIGHT`, the record counters
-  and `irq_o` only when the block is idle, and it cannot time a record-buffer
-  overflow, so buffer-full overflow is covered only by the recorder unit
-  test. `a_prdata_known` cannot fail in two-state simulation.
-- A pixel decision that reaches the trigger unit after its timer expired is
-  dropped with no status bit or counter. Only the simulation checker flags it.
-- The injector waits for every result of an injected frame before it exits,
-  so a missing result would hang it. It clamps its count of pixel frames in
-  flight at zero, which would hide a miscount, and the counter's width bound is
-  argued, not proved. It has no unit test of its own.
-- The model store counts a scrub correction at detection even when its
-  write-back is later dropped, and it does not drop a write-back accepted in
-  the cycle a load starts into that bank (harmless, because the load rewrites
-  every word). `MODEL_IDn` keeps its value when a bank becomes EMPTY. The
-  upper 96 bits of the CRC beat are not checked.
-- The round-half-even tie rule of the log2 features is not checked by any
-  test, because the log2 unit's output hits an exact tie too rarely.
-- `rtl/hbd_regs.v` is about 1,050 lines, over the 600-line guideline.
-- Several unit tests take longer than a minute on a loaded machine, almost
-  all of it compilation, and the default build's top-level CI set takes
-  about five and a half minutes.
-- The specification leaves open the persistence bits above n in record word
-  7 (written as zero), a double ECC test fault on one bit, the abort point of
-  an injection read error and `IRQ_INJ_DONE` after an abort. The model masks
-  these fields.
+- Decision agreement meets the target, but with a thin margin. `make accuracy`
+  measures 99.940 % of 21,656 tile-frames with 13 disagreements, and the 95 %
+  interval of that count reaches down to about 99.90 %. LOGFLUX_A causes 5 of
+  the 13 (COV_B 3, one each for CY_A, VARY_A, COV_A, DCX and DCY). In several
+  of them the threshold sits exactly on a test tile's value, because LOGFLUX_A
+  is a function of the integer N_A and a quantile taken between repeated
+  training values can land on it.
+- Timing closure with layout is incomplete. `make pnr` has laid out and
+  signed off 11 units, but the tree lane, the scorer, the divider, the
+  multipliers, log2, the history, the feature engine's flux unit, the
+  ensemble, the injector, the model store and the registers have not been
+  laid out (see Layout). The recorder's BC hold slack is only 1.5 ps (the
+  removal check from `rst_n` to `rec_ring_wr[7]`). The ASAP7 fast-corner
+  library has XOR, XNOR and half-adder arcs that the slow-corner library
+  lacks (OpenSTA STA-1111), and how the BC figures treat them was not
+  checked.
+- The synthesized netlist of the small build fails the top-level `smoke` and
+  `main` tests in `make gates`: every record's words 0 to 8 are wrong and
+  `trigger_o` never rises (smoke 211 passed, 44 failed), while the RTL with
+  the same macro models passes. The cause, in the netlist or in flattening it
+  from the Liberty functions, is not known. That run used the scorer's state
+  before integration, and `dv/gate/run.sh` was not run end to end after its
+  compile options were changed.
+- The full design is synthesized and timed only before placement (`make
+  synth`). Whether placement keeps the lane array closed, in particular each
+  level's feature vector register driving all 16 lanes, is shown only by the
+  layout of the scorer at the small build. Keeping the lane hierarchy raised
+  the full design from 470,416 cells (an earlier diagnostic run) to 502,920,
+  and the cause was not analysed.
+- Verilator puts no coverage point on continuous assignments, so `assign`
+  statements are not measured, and toggle, expression and FSM coverage were
+  not run. `make coverage` does not build the middle and large top-level
+  testbenches or the injector unit test, so the injector arms that only a
+  build slower than 16 slots per tile reaches are measured in no coverage run
+  (the injector unit test reaches and checks them).
+- Mutant m14 in `hbd_moments` is waived as equivalent by reasoning. eqy at the
+  small build did not finish in 20 minutes, and the isolated partition failed
+  at its base case because its inputs are free at the partition boundary. mcy
+  was not tried.
+- The saturated-tile and swap-on-last-beat cover points follow `PEDESTAL` and
+  `FRAME_H` from APB writes and would be misled by a refused apply that
+  changes either. `records_hold` holds the write channel across whole windows,
+  so a hold released while records are still being made is not tested.
+- `a_prdata_known` was removed from the two-state run because it could not
+  fail there. X on `apb_prdata` is not checked by any run, because the four-state reset check of `make gates` covers the control outputs only.
+- A pixel decision that misses its trigger time is reported
+  (`STATUS.TRIG_LATE`, `CNT_TRIG_LATE`, `IRQ_TRIG_LATE`) and dropped. The
+  trigger unit takes the accepted frame's number from the ingress context at
+  the last beat, and that this context still belongs to the accepted frame is
+  argued from the ingress's 3-cycle context delay, not asserted. The trigger
+  unit test turns off every checker assertion during its stale-decision phase,
+  because Verilator ignores the scope argument of `$assertoff`, and the env
+  test checks that the checker fires the expected number of times.
+- The scrubber reads one word a cycle only while the lane memories'
+  maintenance read latency is at most 4 cycles (the scorer's is 3). The large
+  build's model-store test checks the scrub read spacing but not a full pass.
+- A READY bank lost through a lane read cannot happen in the block and is
+  covered only by the model-store proof, which leaves lane errors free. A
+  scrubber find in a READY bank in the same cycle as a swap is reached only by
+  the model-store unit test.
+- The injector's bound of 24 pixel frames in flight is argued from pipeline
+  depths and asserted in simulation (at most 15 seen, in the small build's
+  glitch test). The proof of its counts (`formal/injector`) assumes this
+  bound. The injector unit test models its neighbours from the unit boundary
+  rules, so their cycle timing is approximate, and the end of injection
+  meeting a `tuser` beat is argued, not tested.
+- The tie rule of the log2 features is checked only in the feature unit test,
+  at ties found with a C model of the log2 table format that is checked bit
+  for bit against `hbd_log2`. The top-level model rounds the exact logarithm,
+  so it cannot check ties, and its near-tie tolerance (2^-11 LSB for a
+  difference of two logarithms at F = 20) has no margin over the worst case
+  the 2^-32 bound allows. That bound is measured on 718,545 inputs (both ends,
+  the middle and a random point of every segment at every exponent, plus
+  random inputs), not proved.
+- The FRAC_B clamp at -32 cannot be reached from pixel data and is exercised
+  only by made-up moments in the feature unit test.
+- A threshold below -2^(23-F) is stored as -2^23, so a floating-point scorer
+  given the block's features disagrees with the block at a feature sitting at
+  -2^23 (specification, Model image). Ground tools must not produce such
+  thresholds, and the random ensembles never do.
+- The model's own ensemble statistics still use the image's integer
+  thresholds, because the model sees only image bytes. No figure uses them.
+- The model cannot time the scrubber. A test reports a full pass, and until
+  then the ECC counters, their interrupts, the corrupt bits and a READY bank
+  holding a planted uncorrectable fault are masked.
+- `review_no_model` relies on the testbench's random initial state reaching
+  the lane memories, which is not visible at the ports.
+
