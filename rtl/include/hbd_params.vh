@@ -117,7 +117,7 @@ localparam integer DATA_W     = 32;                      // node or leaf word be
 localparam integer CHECK_W    = 7;
 localparam integer CODE_W     = DATA_W + CHECK_W;        // Hsiao (39,32)
 
-// Node word: {3'b0, threshold, feature}; leaf word: {14'b0, class, leaf}
+// Node word {3'b0, threshold, feature} and leaf word {14'b0, class, leaf}
 localparam integer NODE_FEAT_LSB = 0;
 localparam integer NODE_THR_LSB  = 5;
 localparam integer LEAF_W        = 16;
@@ -206,7 +206,7 @@ localparam integer ING_ACCEPT_DLY = 2;                   // ingress accept pulse
 
 // ENSEMBLE RESULT STREAM (hbd_ensemble to hbd_recorder)
 // One result per scored tile (ER_TILE) and one per decided frame (ER_FRAME).
-// Tile results are at least 16 cycles apart; a frame result may follow the
+// Tile results are at least 16 cycles apart. A frame result may follow the
 // frame's last tile result in the next cycle.
 localparam ER_TILE  = 1'b0;
 localparam ER_FRAME = 1'b1;
