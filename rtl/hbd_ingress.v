@@ -208,7 +208,7 @@ module hbd_ingress #(
   wire              chk_line_end = chk_body && port_last_s0 && chk_at_last;
   wire              chk_frame_end = chk_line_end && (chk_line == frm_last_line);
 
-  // a tuser beat with tlast is a short line of the new frame, because W/4 > 1
+  // A tuser beat with tlast is a short line of the new frame, because W/4 > 1.
   wire              chk_missing = chk_tuser && chk_open;
   wire              chk_short_start = chk_start && port_last_s0;
   wire              chk_short_body = chk_body && port_last_s0 && !chk_at_last;
