@@ -447,8 +447,8 @@ module hbd_moments #(
     end
   end
 
-  // a superseded start copies a newer context here, but such a frame has
-  // already ended with no tile and never sends its SOF
+  // A superseded start copies a newer context here, but such a frame has
+  // already ended with no tile and never sends its SOF.
   always @(posedge clk) begin
     if (f5_start) begin
       ctx_frame_q <= ctx_new_q;
