@@ -83,7 +83,7 @@ module hbd_moments_beat #(
     input [PIX_LANES*PIXEL_W-1:0] pix;
     input [PIX_LANES-1:0] keep;
     reg [P2_W-1:0] i0, i1, i2, i3;
-    // the sums of I and of k I fit P0_W and P1_W bits, so their top bits stay zero
+    // The sums of I and of k I fit P0_W and P1_W bits, so their top bits stay zero.
     /* verilator lint_off UNUSEDSIGNAL */
     reg [P2_W-1:0] s0, s1;
     /* verilator lint_on UNUSEDSIGNAL */
