@@ -178,7 +178,7 @@ module hbd_loader #(
   assign pop = take || (run_q && fail_q && head_valid);
 
   // HEADER CHECK
-  // A base word must be a sign-extended 24-bit value, bits 31:23 all equal
+  // A base word must be a sign-extended 24-bit value, with bits 31:23 all equal.
   function base_bad;
     input [8:0] top;
     begin
