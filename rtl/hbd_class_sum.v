@@ -44,7 +44,7 @@ module hbd_class_sum #(
     end
   endfunction
 
-  // STAGE 1: GROUPS OF FOUR LANES
+  // S1 GROUPS OF FOUR LANES
   reg [PART_W-1:0] cs_part_s1[0:CLASSES*GROUPS-1];
 
   genvar cls;
@@ -76,7 +76,7 @@ module hbd_class_sum #(
     end
   endgenerate
 
-  // STAGE 2: UP TO FOUR GROUPS
+  // S2 UP TO FOUR GROUPS
   reg [SUM_W-1:0] cs_sum_s2[0:CLASSES-1];
 
   integer sum_cls;
