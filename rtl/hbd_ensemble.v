@@ -234,7 +234,7 @@ module hbd_ensemble #(
       .count    (ens_vec_count)
   );
 
-  // STAGES 0 AND 1: CLASS SUMS OF THE SLOT
+  // S0 AND S1 CLASS SUMS OF THE SLOT
   wire [CLASSES*SUM_W-1:0] ens_sum_s2;
 
   hbd_class_sum #(
@@ -250,7 +250,7 @@ module hbd_ensemble #(
       .cs_sum  (ens_sum_s2)
   );
 
-  // STAGE 2: ACCUMULATE OVER THE TILE
+  // S2 ACCUMULATE OVER THE TILE
   // The first slot starts from the base score and from base minus
   // threshold, so that the margin needs no further add.
   reg [SCORE_W-1:0] ens_score_s3[0:CLASSES-1];
@@ -290,7 +290,7 @@ module hbd_ensemble #(
     end
   end
 
-  // STAGE 3: CLASS PAIRS
+  // S3 CLASS PAIRS
   reg signed [MARGIN_W-1:0] ens_low_margin_s4;  // classes 0 and 1
   reg ens_low_class_s4;
   reg signed [MARGIN_W-1:0] ens_high_margin_s4;  // classes 2 and 3
@@ -316,7 +316,7 @@ module hbd_ensemble #(
     end
   end
 
-  // STAGE 4: TILE WINNER
+  // S4 TILE WINNER
   reg signed [MARGIN_W-1:0] ens_tile_margin_s5;
   reg [CLASS_W-1:0] ens_tile_class_s5;
   reg [SCORE_W-1:0] ens_tile_score_s5[0:CLASSES-1];
@@ -335,7 +335,7 @@ module hbd_ensemble #(
     end
   end
 
-  // STAGE 5: FRAME WINNER
+  // S5 FRAME WINNER
   // Tiles arrive in index order, so only a strictly larger margin replaces
   // the running winner and a tie stays with the lower tile.
   reg ens_win_valid_q;
@@ -373,7 +373,7 @@ module hbd_ensemble #(
     end
   end
 
-  // STAGE 5: DECISION
+  // S5 DECISION
   wire                    ens_accepted = ens_tag_s[5][TAG_EOF_LSB+EOF_ACCEPTED];
   wire                    ens_bank = ens_frame[FR_BANK];
   wire                    ens_bank_valid = ens_frame[FR_BANK_VALID];
