@@ -130,7 +130,6 @@ module hbd_regs_control #(
   output [15:0] reg_ring_rd;
   output reg_ring_cfg_wr;
 
-
   // STATUS INPUTS
   input [15:0] rec_ring_wr;
   input [4:0] rec_inflight;
@@ -172,7 +171,6 @@ module hbd_regs_control #(
   input ev_inj_frame;
   input ev_inj_done;
   input ev_inj_err;
-
   input ev_trig_late;
   input ev_bank_lost;
 
@@ -225,7 +223,6 @@ module hbd_regs_control #(
   localparam integer CI_TRIG_LATE = CI_DECIDED + 1;  // at REG_CNT_TRIG_LATE, after REC_INFLIGHT
   localparam integer CNT_COUNT = CI_TRIG_LATE + 1;
 
-
   // IMMEDIATE REGISTERS
   reg [IRQ_W-1:0] irq_enable_q;
   reg [31:4] model_addr_q;
@@ -277,7 +274,6 @@ module hbd_regs_control #(
       endcase
     end
   end
-
 
   // COMMANDS
   reg load_cmd_q;
