@@ -338,7 +338,6 @@ module hbd_regs_frame #(
     end
   end
 
-
   // FRAME CONTEXT
   reg sof_s1;
   reg sof_inj_s1;
