@@ -328,7 +328,10 @@ These rules sit between units and are not visible at the ports.
   pixel frame it opens with clear persistence.
 - ``ing_last_beat`` pulses exactly ``ING_ACCEPT_DLY`` cycles after the edge
   that transfers an accepted pixel frame's last beat. The trigger unit sets
-  ``trigger_o`` at edge e0 + L from it.
+  ``trigger_o`` at edge e0 + L from it. ``ing_last_frame`` holds that frame's
+  number from the same edge. It is registered with the accept from the
+  context that was loaded with the frame's geometry, so it never depends on
+  how long the ingress keeps the context before the next frame's arrives.
 - ``dec_valid`` pulses once per decided frame, with ``dec_trigger`` (the frame
   triggers), ``dec_injected``, ``dec_trig_width`` and ``dec_frame``. The
   trigger unit keeps the frame number of the accepted pixel frame it times

@@ -36,6 +36,7 @@ module hbd_ingress #(
     ing_ctx_valid,
     ing_ctx,
     ing_last_beat,
+    ing_last_frame,
     ing_in_frame,
     ing_hist_pend,
     ev_accept,
@@ -112,6 +113,7 @@ module hbd_ingress #(
 
   // STATUS AND EVENTS
   output reg ing_last_beat;
+  output reg [31:0] ing_last_frame;  // number of the frame that ing_last_beat closes
   output ing_in_frame;
   output ing_hist_pend;
   output reg ev_accept;
@@ -260,6 +262,16 @@ module hbd_ingress #(
       ev_missing    <= chk_missing;
       ev_stray      <= chk_stray;
       ing_last_beat <= chk_frame_end;
+    end
+  end
+
+  // ACCEPTED FRAME NUMBER
+  // Registered with the accept while ing_ctx still holds the context that came
+  // with this frame's geometry. The next frame's context can only be taken
+  // after its own tuser, so no context delay is relied on.
+  always @(posedge clk) begin
+    if (chk_frame_end) begin
+      ing_last_frame <= ing_ctx[CTX_FRAME_LSB+:32];
     end
   end
 

@@ -133,6 +133,7 @@ module hbd_top #(
   wire ing_ctx_valid;
   wire [CTX_W-1:0] ing_ctx;
   wire ing_last_beat;
+  wire [31:0] ing_last_frame;
   wire ing_in_frame;
   wire ing_hist_pend;
 
@@ -405,6 +406,7 @@ module hbd_top #(
       .ing_ctx_valid(ing_ctx_valid),
       .ing_ctx(ing_ctx),
       .ing_last_beat(ing_last_beat),
+      .ing_last_frame(ing_last_frame),
       .ing_in_frame(ing_in_frame),
       .ing_hist_pend(ing_hist_pend),
       .ev_accept(ev_accept),
@@ -573,10 +575,8 @@ module hbd_top #(
   );
 
   // TRIGGER
-  // The ingress still holds the accepted frame's context at its last beat,
-  // because the next frame's context follows its own tuser beat by three
-  // cycles. The frame result leaves the ensemble with the decision, so its
-  // frame number names the decided frame.
+  // The frame result leaves the ensemble with the decision, so its frame
+  // number names the decided frame.
   hbd_trigger #(
       .PIXEL_W (PIXEL_W),
       .TILE_MAX(TILE_MAX),
@@ -587,7 +587,7 @@ module hbd_top #(
       .clk(clk),
       .rst_n(rst_sync_n),
       .ing_last_beat(ing_last_beat),
-      .ing_frame(ing_ctx[CTX_FRAME_LSB+:32]),
+      .ing_frame(ing_last_frame),
       .dec_valid(dec_valid),
       .dec_trigger(dec_trigger),
       .dec_injected(dec_injected),

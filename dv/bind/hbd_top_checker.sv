@@ -1,4 +1,4 @@
-// Protocol checker and corner-case cover points on the ports of hbd_top.
+// Protocol checker and corner-case cover points on the ports of hbd_top, with a few internal taps.
 module hbd_top_checker #(
     parameter int PIXEL_W = 16
 ) (
@@ -53,7 +53,11 @@ module hbd_top_checker #(
     input logic [  1:0] m_axi_bresp,
     input logic [  3:0] m_axi_bid,
     input logic         trigger_o,
-    input logic         irq_o
+    input logic         irq_o,
+    input logic         core_rst_n,     // synchronized reset
+    input logic         inj_sof_req,
+    input logic         ing_last_beat,
+    input logic [ 31:0] ing_last_frame
 );
 
   localparam int RD_OUTSTANDING = 4;
@@ -275,6 +279,38 @@ module hbd_top_checker #(
   a_trigger_width :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(trig_run) <= TRIG_WIDTH_MAX);
 
+  // ACCEPTED FRAME NUMBER
+  // Every tuser beat and every injected start takes the next frame number.
+  // The reference counts tuser beats into the ingress port register and
+  // injected starts on the block's own reset, and an accept always closes
+  // the frame of the latest tuser.
+  logic        port_start;
+  logic [31:0] starts_seen;
+  logic [31:0] open_frame;
+  logic        open_valid;  // latest tuser frame not yet closed or overtaken
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      port_start  <= 1'b0;
+      starts_seen <= '0;
+      open_frame  <= '0;
+      open_valid  <= 1'b0;
+    end else begin
+      port_start  <= s_axis_tvalid && s_axis_tready && s_axis_tuser;
+      starts_seen <= starts_seen + 32'(port_start) + 32'(inj_sof_req);
+      if (port_start) begin
+        open_frame <= starts_seen + 32'd1;
+        open_valid <= 1'b1;
+      end else if (ing_last_beat || inj_sof_req) begin
+        open_valid <= 1'b0;
+      end
+    end
+  end
+
+  a_last_beat_frame :
+  assert property (@(posedge clk) disable iff (!core_rst_n) ing_last_beat |-> open_valid &&
+      ing_last_frame == open_frame);
+
   // CORNER CASES
   // The cover points below are built from the ports only. Records are rebuilt
   // from the write data beats (word j in beat j / 4), and the live frame
@@ -476,56 +512,60 @@ endmodule
 bind hbd_top hbd_top_checker #(
     .PIXEL_W(PIXEL_W)
 ) u_hbd_top_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_axis_tvalid(s_axis_tvalid),
-    .s_axis_tready(s_axis_tready),
-    .s_axis_tdata (s_axis_tdata),
-    .s_axis_tuser (s_axis_tuser),
-    .s_axis_tlast (s_axis_tlast),
-    .apb_psel     (apb_psel),
-    .apb_penable  (apb_penable),
-    .apb_pwrite   (apb_pwrite),
-    .apb_paddr    (apb_paddr),
-    .apb_pwdata   (apb_pwdata),
-    .apb_pstrb    (apb_pstrb),
-    .apb_pprot    (apb_pprot),
-    .apb_prdata   (apb_prdata),
-    .apb_pready   (apb_pready),
-    .apb_pslverr  (apb_pslverr),
-    .m_axi_arvalid(m_axi_arvalid),
-    .m_axi_arready(m_axi_arready),
-    .m_axi_araddr (m_axi_araddr),
-    .m_axi_arlen  (m_axi_arlen),
-    .m_axi_arsize (m_axi_arsize),
-    .m_axi_arburst(m_axi_arburst),
-    .m_axi_arid   (m_axi_arid),
-    .m_axi_arcache(m_axi_arcache),
-    .m_axi_arprot (m_axi_arprot),
-    .m_axi_rvalid (m_axi_rvalid),
-    .m_axi_rready (m_axi_rready),
-    .m_axi_rdata  (m_axi_rdata),
-    .m_axi_rresp  (m_axi_rresp),
-    .m_axi_rlast  (m_axi_rlast),
-    .m_axi_rid    (m_axi_rid),
-    .m_axi_awvalid(m_axi_awvalid),
-    .m_axi_awready(m_axi_awready),
-    .m_axi_awaddr (m_axi_awaddr),
-    .m_axi_awlen  (m_axi_awlen),
-    .m_axi_awsize (m_axi_awsize),
-    .m_axi_awburst(m_axi_awburst),
-    .m_axi_awid   (m_axi_awid),
-    .m_axi_awcache(m_axi_awcache),
-    .m_axi_awprot (m_axi_awprot),
-    .m_axi_wvalid (m_axi_wvalid),
-    .m_axi_wready (m_axi_wready),
-    .m_axi_wdata  (m_axi_wdata),
-    .m_axi_wstrb  (m_axi_wstrb),
-    .m_axi_wlast  (m_axi_wlast),
-    .m_axi_bvalid (m_axi_bvalid),
-    .m_axi_bready (m_axi_bready),
-    .m_axi_bresp  (m_axi_bresp),
-    .m_axi_bid    (m_axi_bid),
-    .trigger_o    (trigger_o),
-    .irq_o        (irq_o)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axis_tvalid (s_axis_tvalid),
+    .s_axis_tready (s_axis_tready),
+    .s_axis_tdata  (s_axis_tdata),
+    .s_axis_tuser  (s_axis_tuser),
+    .s_axis_tlast  (s_axis_tlast),
+    .apb_psel      (apb_psel),
+    .apb_penable   (apb_penable),
+    .apb_pwrite    (apb_pwrite),
+    .apb_paddr     (apb_paddr),
+    .apb_pwdata    (apb_pwdata),
+    .apb_pstrb     (apb_pstrb),
+    .apb_pprot     (apb_pprot),
+    .apb_prdata    (apb_prdata),
+    .apb_pready    (apb_pready),
+    .apb_pslverr   (apb_pslverr),
+    .m_axi_arvalid (m_axi_arvalid),
+    .m_axi_arready (m_axi_arready),
+    .m_axi_araddr  (m_axi_araddr),
+    .m_axi_arlen   (m_axi_arlen),
+    .m_axi_arsize  (m_axi_arsize),
+    .m_axi_arburst (m_axi_arburst),
+    .m_axi_arid    (m_axi_arid),
+    .m_axi_arcache (m_axi_arcache),
+    .m_axi_arprot  (m_axi_arprot),
+    .m_axi_rvalid  (m_axi_rvalid),
+    .m_axi_rready  (m_axi_rready),
+    .m_axi_rdata   (m_axi_rdata),
+    .m_axi_rresp   (m_axi_rresp),
+    .m_axi_rlast   (m_axi_rlast),
+    .m_axi_rid     (m_axi_rid),
+    .m_axi_awvalid (m_axi_awvalid),
+    .m_axi_awready (m_axi_awready),
+    .m_axi_awaddr  (m_axi_awaddr),
+    .m_axi_awlen   (m_axi_awlen),
+    .m_axi_awsize  (m_axi_awsize),
+    .m_axi_awburst (m_axi_awburst),
+    .m_axi_awid    (m_axi_awid),
+    .m_axi_awcache (m_axi_awcache),
+    .m_axi_awprot  (m_axi_awprot),
+    .m_axi_wvalid  (m_axi_wvalid),
+    .m_axi_wready  (m_axi_wready),
+    .m_axi_wdata   (m_axi_wdata),
+    .m_axi_wstrb   (m_axi_wstrb),
+    .m_axi_wlast   (m_axi_wlast),
+    .m_axi_bvalid  (m_axi_bvalid),
+    .m_axi_bready  (m_axi_bready),
+    .m_axi_bresp   (m_axi_bresp),
+    .m_axi_bid     (m_axi_bid),
+    .trigger_o     (trigger_o),
+    .irq_o         (irq_o),
+    .core_rst_n    (rst_sync_n),
+    .inj_sof_req   (inj_sof_req),
+    .ing_last_beat (ing_last_beat),
+    .ing_last_frame(ing_last_frame)
 );

@@ -156,6 +156,7 @@ module tb_moments;
       .ing_ctx_valid  (ing_ctx_valid),
       .ing_ctx        (ing_ctx),
       .ing_last_beat  (ing_last_beat),
+      .ing_last_frame (),
       .ing_in_frame   (ing_in_frame),
       .ing_hist_pend  (ing_hist_pend),
       .ev_accept      (ev_accept),
