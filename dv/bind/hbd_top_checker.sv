@@ -54,10 +54,14 @@ module hbd_top_checker #(
     input logic [  3:0] m_axi_bid,
     input logic         trigger_o,
     input logic         irq_o,
-    input logic         core_rst_n,     // synchronized reset
+    input logic         core_rst_n,         // synchronized reset
     input logic         inj_sof_req,
     input logic         ing_last_beat,
-    input logic [ 31:0] ing_last_frame
+    input logic [ 31:0] ing_last_frame,
+    input logic         ing_ctx_valid,
+    input logic [ 31:0] ing_ctx_frame,
+    input logic [ 11:0] applied_last_line,  // H - 1 taken by the ingress
+    input logic [ 15:0] applied_pedestal
 );
 
   localparam int RD_OUTSTANDING = 4;
@@ -312,15 +316,10 @@ module hbd_top_checker #(
       ing_last_frame == open_frame);
 
   // CORNER CASES
-  // The cover points below are built from the ports only. Records are rebuilt
-  // from the write data beats (word j in beat j / 4), and the live frame
-  // height and pedestal are followed from APB writes and start of frame.
-  // Refused applies are not modelled, which only matters for a set that
-  // changes FRAME_H or PEDESTAL and is refused.
+  // Records are rebuilt from the write data beats (word j in beat j / 4).
+  // Frame height and pedestal are the ones the ingress took for the frame,
+  // so a refused apply leaves them as the block does.
   localparam logic [11:0] REG_CTRL = 12'h010;
-  localparam logic [11:0] REG_FRAME_H = 12'h044;
-  localparam logic [11:0] REG_PEDESTAL = 12'h05C;
-  localparam int CTRL_APPLY = 0;
   localparam int CTRL_SWAP = 1;
   localparam logic [31:0] IMAGE_MAGIC = 32'h4D444248;
   localparam logic [31:0] FEATURE_MIN = 32'hFF80_0000;  // -2^23, log2 default
@@ -334,66 +333,42 @@ module hbd_top_checker #(
   logic        beat_hs;
   logic        apb_write_done;
   logic [11:0] apb_word;
-  logic        apply_request;
   logic        swap_request;
   logic [12:0] beat_line;
 
   assign beat_hs = s_axis_tvalid && s_axis_tready;
   assign apb_write_done = apb_access && apb_pready && apb_pwrite && !apb_pslverr;
   assign apb_word = {apb_paddr[11:2], 2'b00};
-  assign apply_request = apb_write_done && apb_word == REG_CTRL && apb_pstrb[0] &&
-      apb_pwdata[CTRL_APPLY];
   assign swap_request = apb_write_done && apb_word == REG_CTRL && apb_pstrb[0] &&
       apb_pwdata[CTRL_SWAP];
 
-  // Live set as far as the covers need it
-  logic [12:0] shadow_height;
-  logic [12:0] live_height;
-  logic [15:0] shadow_pedestal;
-  logic [15:0] live_pedestal;
-  logic        apply_pending;
+  // Applied set
+  logic [11:0] frame_last_line;  // of the latest pixel frame with a context
   logic [12:0] line_count;  // lines of the current frame ended so far
-  logic [12:0] height_next;
-  logic [15:0] pedestal_next;
-
-  always_comb begin
-    height_next   = shadow_height;
-    pedestal_next = shadow_pedestal;
-    if (apb_write_done && apb_word == REG_FRAME_H) begin
-      if (apb_pstrb[0]) height_next[7:0] = apb_pwdata[7:0];
-      if (apb_pstrb[1]) height_next[12:8] = apb_pwdata[12:8];
-    end
-    if (apb_write_done && apb_word == REG_PEDESTAL) begin
-      if (apb_pstrb[0]) pedestal_next[7:0] = apb_pwdata[7:0];
-      if (apb_pstrb[1]) pedestal_next[15:8] = apb_pwdata[15:8];
-    end
-  end
+  logic [15:0] frame_pedestal[int unsigned];  // by frame number
 
   assign beat_line = s_axis_tuser ? 13'd0 : line_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shadow_height   <= 13'd256;
-      live_height     <= 13'd256;
-      shadow_pedestal <= '0;
-      live_pedestal   <= '0;
-      apply_pending   <= 1'b0;
-      line_count      <= '0;
+      line_count <= '0;
     end else begin
-      shadow_height   <= height_next;
-      shadow_pedestal <= pedestal_next;
-      if (beat_hs && s_axis_tuser) begin
-        if (apply_pending || apply_request) begin
-          live_height   <= height_next;
-          live_pedestal <= pedestal_next;
-        end
-        apply_pending <= 1'b0;
-      end else if (apply_request) begin
-        apply_pending <= 1'b1;
-      end
       if (beat_hs && s_axis_tlast) line_count <= beat_line + 13'd1;
       else if (beat_hs && s_axis_tuser) line_count <= '0;
     end
+  end
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      frame_last_line <= 12'd255;
+    end else if (ing_ctx_valid) begin
+      frame_last_line <= applied_last_line;
+    end
+  end
+
+  always @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) frame_pedestal.delete();
+    else if (ing_ctx_valid) frame_pedestal[ing_ctx_frame] = applied_pedestal;
   end
 
   // Root node of tree 0 of every model image read, by model ID
@@ -460,6 +435,7 @@ module hbd_top_checker #(
       logic pixel_record;
       logic [31:0] flags;
       logic [31:0] model;
+      logic known_frame;
       if (w_hs) begin
         for (int k = 0; k < 4; k++) record_word[4*32'(w_beat)+k] = m_axi_wdata[32*k+:32];
       end
@@ -467,6 +443,7 @@ module hbd_top_checker #(
       pixel_record = tile_record && !record_word[0][REC_FLAG_INJECTED];
       flags = record_word[6];
       model = record_word[4];
+      known_frame = frame_pedestal.exists(record_word[1]);
 
       // Pixel tile records only, except for the threshold, which an injected
       // vector meets in the same compare
@@ -479,10 +456,10 @@ module hbd_top_checker #(
           record_word[27] == '0 && record_word[28] == '0;
 
       // Every pixel saturated, the peak at all-ones and a flat tile
-      seen_saturated <= pixel_record && record_word[31] == FEATURE_ONE &&
-          record_word[32] == PIXEL_ONES - 32'(live_pedestal) && record_word[21] == '0 &&
-          record_word[22] == '0 && !flags[6] && record_word[19] == record_word[20] &&
-          record_word[17] == record_word[18];
+      seen_saturated <= pixel_record && known_frame && record_word[31] == FEATURE_ONE &&
+          record_word[32] == PIXEL_ONES - 32'(frame_pedestal[record_word[1]]) &&
+          record_word[21] == '0 && record_word[22] == '0 && !flags[6] &&
+          record_word[19] == record_word[20] && record_word[17] == record_word[18];
 
       // The tile's feature at the root of tree 0 equals that node's threshold
       seen_on_threshold <= tile_record && root_feature.exists(
@@ -505,67 +482,71 @@ module hbd_top_checker #(
 
   c_swap_on_last_beat :
   cover property (@(posedge clk) disable iff (!rst_n) swap_request && beat_hs && s_axis_tlast &&
-      beat_line == live_height - 13'd1);
+      beat_line == {1'b0, frame_last_line});
 
 endmodule
 
 bind hbd_top hbd_top_checker #(
     .PIXEL_W(PIXEL_W)
 ) u_hbd_top_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_axis_tvalid (s_axis_tvalid),
-    .s_axis_tready (s_axis_tready),
-    .s_axis_tdata  (s_axis_tdata),
-    .s_axis_tuser  (s_axis_tuser),
-    .s_axis_tlast  (s_axis_tlast),
-    .apb_psel      (apb_psel),
-    .apb_penable   (apb_penable),
-    .apb_pwrite    (apb_pwrite),
-    .apb_paddr     (apb_paddr),
-    .apb_pwdata    (apb_pwdata),
-    .apb_pstrb     (apb_pstrb),
-    .apb_pprot     (apb_pprot),
-    .apb_prdata    (apb_prdata),
-    .apb_pready    (apb_pready),
-    .apb_pslverr   (apb_pslverr),
-    .m_axi_arvalid (m_axi_arvalid),
-    .m_axi_arready (m_axi_arready),
-    .m_axi_araddr  (m_axi_araddr),
-    .m_axi_arlen   (m_axi_arlen),
-    .m_axi_arsize  (m_axi_arsize),
-    .m_axi_arburst (m_axi_arburst),
-    .m_axi_arid    (m_axi_arid),
-    .m_axi_arcache (m_axi_arcache),
-    .m_axi_arprot  (m_axi_arprot),
-    .m_axi_rvalid  (m_axi_rvalid),
-    .m_axi_rready  (m_axi_rready),
-    .m_axi_rdata   (m_axi_rdata),
-    .m_axi_rresp   (m_axi_rresp),
-    .m_axi_rlast   (m_axi_rlast),
-    .m_axi_rid     (m_axi_rid),
-    .m_axi_awvalid (m_axi_awvalid),
-    .m_axi_awready (m_axi_awready),
-    .m_axi_awaddr  (m_axi_awaddr),
-    .m_axi_awlen   (m_axi_awlen),
-    .m_axi_awsize  (m_axi_awsize),
-    .m_axi_awburst (m_axi_awburst),
-    .m_axi_awid    (m_axi_awid),
-    .m_axi_awcache (m_axi_awcache),
-    .m_axi_awprot  (m_axi_awprot),
-    .m_axi_wvalid  (m_axi_wvalid),
-    .m_axi_wready  (m_axi_wready),
-    .m_axi_wdata   (m_axi_wdata),
-    .m_axi_wstrb   (m_axi_wstrb),
-    .m_axi_wlast   (m_axi_wlast),
-    .m_axi_bvalid  (m_axi_bvalid),
-    .m_axi_bready  (m_axi_bready),
-    .m_axi_bresp   (m_axi_bresp),
-    .m_axi_bid     (m_axi_bid),
-    .trigger_o     (trigger_o),
-    .irq_o         (irq_o),
-    .core_rst_n    (rst_sync_n),
-    .inj_sof_req   (inj_sof_req),
-    .ing_last_beat (ing_last_beat),
-    .ing_last_frame(ing_last_frame)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_axis_tvalid    (s_axis_tvalid),
+    .s_axis_tready    (s_axis_tready),
+    .s_axis_tdata     (s_axis_tdata),
+    .s_axis_tuser     (s_axis_tuser),
+    .s_axis_tlast     (s_axis_tlast),
+    .apb_psel         (apb_psel),
+    .apb_penable      (apb_penable),
+    .apb_pwrite       (apb_pwrite),
+    .apb_paddr        (apb_paddr),
+    .apb_pwdata       (apb_pwdata),
+    .apb_pstrb        (apb_pstrb),
+    .apb_pprot        (apb_pprot),
+    .apb_prdata       (apb_prdata),
+    .apb_pready       (apb_pready),
+    .apb_pslverr      (apb_pslverr),
+    .m_axi_arvalid    (m_axi_arvalid),
+    .m_axi_arready    (m_axi_arready),
+    .m_axi_araddr     (m_axi_araddr),
+    .m_axi_arlen      (m_axi_arlen),
+    .m_axi_arsize     (m_axi_arsize),
+    .m_axi_arburst    (m_axi_arburst),
+    .m_axi_arid       (m_axi_arid),
+    .m_axi_arcache    (m_axi_arcache),
+    .m_axi_arprot     (m_axi_arprot),
+    .m_axi_rvalid     (m_axi_rvalid),
+    .m_axi_rready     (m_axi_rready),
+    .m_axi_rdata      (m_axi_rdata),
+    .m_axi_rresp      (m_axi_rresp),
+    .m_axi_rlast      (m_axi_rlast),
+    .m_axi_rid        (m_axi_rid),
+    .m_axi_awvalid    (m_axi_awvalid),
+    .m_axi_awready    (m_axi_awready),
+    .m_axi_awaddr     (m_axi_awaddr),
+    .m_axi_awlen      (m_axi_awlen),
+    .m_axi_awsize     (m_axi_awsize),
+    .m_axi_awburst    (m_axi_awburst),
+    .m_axi_awid       (m_axi_awid),
+    .m_axi_awcache    (m_axi_awcache),
+    .m_axi_awprot     (m_axi_awprot),
+    .m_axi_wvalid     (m_axi_wvalid),
+    .m_axi_wready     (m_axi_wready),
+    .m_axi_wdata      (m_axi_wdata),
+    .m_axi_wstrb      (m_axi_wstrb),
+    .m_axi_wlast      (m_axi_wlast),
+    .m_axi_bvalid     (m_axi_bvalid),
+    .m_axi_bready     (m_axi_bready),
+    .m_axi_bresp      (m_axi_bresp),
+    .m_axi_bid        (m_axi_bid),
+    .trigger_o        (trigger_o),
+    .irq_o            (irq_o),
+    .core_rst_n       (rst_sync_n),
+    .inj_sof_req      (inj_sof_req),
+    .ing_last_beat    (ing_last_beat),
+    .ing_last_frame   (ing_last_frame),
+    .ing_ctx_valid    (ing_ctx_valid),
+    .ing_ctx_frame    (ing_ctx[CTX_FRAME_LSB+:32]),
+    .applied_last_line(u_ingress.frm_last_line),
+    .applied_pedestal (u_ingress.frm_pedestal)
 );
