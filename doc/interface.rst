@@ -555,6 +555,22 @@ word they are exactly ``SCRUB_INT`` cycles apart for every interval from 1,
 and a pass over S scrubbed banks takes S * W * ``SCRUB_INT`` cycles (3,968
 cycles for both banks at the small build and an interval of 1).
 
+The walk starts at word 0 of bank 0 after reset and keeps its place while
+``SCRUB_INT`` is 0. Tree evaluations and loader writes are not timed at the
+ports, so while they run the schedule is bounded rather than fixed:
+
+- every scored tile holds the scrubber back by at most
+  (``DEPTH`` + 1) * (``TREES/LANES`` + 2) cycles, and every beat of a load by
+  at most one;
+- from any point of the walk, each word of a bank that stays scrubbed is read
+  within 2 * W reads;
+- a fault in such a bank is therefore found and acted on within
+  (2 * W + 1) * ``SCRUB_INT`` + P + 64 cycles, plus these hold-backs, after
+  the later of the cycle in which the bank became scrubbed and the last write
+  to ``SCRUB_INT`` (P is the interval that write replaced);
+- an uncorrectable word in a LIVE or RETIRING bank is found again on every
+  pass, no sooner than W * ``SCRUB_INT`` cycles after its previous find.
+
 A correctable word is rewritten with its corrected code word. The rewrite
 goes ahead of the scrubber's next read and is made 5 cycles after the read
 when no tree evaluation or loader write meets it. It delays the reads after it
