@@ -8,12 +8,12 @@
  * every transferred pixel beat (hbd_ref_beat) and every byte it places in
  * system memory (hbd_ref_mem_write, hbd_ref_mem_error). When several happen
  * at one edge, feed the APB write before the beat. Report the events the
- * model cannot time itself: the end of a load (hbd_ref_load_done), the end
- * of an injection (hbd_ref_inject_done) and a full pass of the scrubber
- * (hbd_ref_scrub_sweep). Take expected results with
+ * model cannot time itself: the end of a load (hbd_ref_load_done) and the
+ * end of an injection (hbd_ref_inject_done). Take expected results with
  * hbd_ref_pop_decision, hbd_ref_pop_trigger and hbd_ref_rec_write (once per
  * write response seen on the AXI write port), and register values with
- * hbd_ref_reg_expect. Bits the model cannot predict come with a zero mask.
+ * hbd_ref_reg_expect. Bits the model cannot predict come with a zero mask,
+ * and the ECC counters also with a range (hbd_ref_reg_range).
  *
  * Feed only beats and accesses the block sees, so none in the three edges
  * after reset release. Link with -lquadmath.
@@ -162,10 +162,10 @@ void hbd_ref_mem_write(hbd_ref_t *r, uint32_t addr, const uint8_t *data, uint32_
 void hbd_ref_mem_error(hbd_ref_t *r, uint32_t addr, uint32_t len, int error);
 void hbd_ref_load_done(hbd_ref_t *r, uint64_t cycle);
 void hbd_ref_inject_done(hbd_ref_t *r, uint64_t cycle);
-/* The scrubber has visited every word of every bank it walks since the
-   last planted fault, with no lane or loader access in the way: each fault
-   in a READY, LIVE or RETIRING bank is found once. */
-void hbd_ref_scrub_sweep(hbd_ref_t *r, uint64_t cycle);
+/* Cycle after which the scrubber has certainly found every planted fault it
+   walks over, 0 when none is open. Until then the ECC counters come with a
+   range (hbd_ref_reg_range) and the bits a find sets are masked. */
+uint64_t hbd_ref_scrub_settled(const hbd_ref_t *r);
 
 /* Move the model's time to cycle with no stimulus: records whose nominal
    making time has passed are made. Call before hbd_ref_reg_expect. */
@@ -190,6 +190,11 @@ uint64_t hbd_ref_frame(hbd_ref_t *r, uint64_t c0, const uint16_t *pix, int w, in
 /* Expected register value and the mask of bits the model predicts. Returns
    the expected PSLVERR. The model does not model read side effects. */
 int hbd_ref_reg_expect(const hbd_ref_t *r, uint32_t addr, uint32_t *value, uint32_t *mask);
+
+/* Lowest and highest value of a register the model bounds rather than
+   predicts (CNT_ECC_CORR, CNT_ECC_UNCORR). Returns 0 for every other
+   register. */
+int hbd_ref_reg_range(const hbd_ref_t *r, uint32_t addr, uint32_t *lo, uint32_t *hi);
 
 /* Decisions, one per decided frame in decision order. */
 typedef struct {

@@ -133,6 +133,7 @@ static void free_contents(hbd_ref_t *r) {
   for (int b = 0; b < 2; b++) hbd_ref_ens_release(&r->bank[b].ens);
   hbd_ref_ens_release(&r->load_ens);
   ref_free_records(r);
+  ref_free_scrub(r);
   free(r->dec);
   free(r->dec_inj);
   free(r->trig_set);
@@ -183,11 +184,11 @@ static uint64_t ts_at(const hbd_ref_t *r, uint64_t cycle) {
 
 /* MODEL STORE */
 static void start_load(hbd_ref_t *r);
-static void scrub_uncertain(hbd_ref_t *r);
 
 static void retire_check(hbd_ref_t *r) {
   for (int b = 0; b < 2; b++) {
     if (r->bank[b].state == BANK_RETIRING_S && r->bank[b].holders == 0) {
+      ref_drop_faults(r, b);
       r->bank[b].state = BANK_EMPTY_S;
       if (r->load_waiting && r->load_target == b) {
         r->load_waiting = 0;
@@ -238,12 +239,13 @@ static void load_command(hbd_ref_t *r) {
     r->load_fault_bits = __builtin_popcountll(flip);
   }
   start_load(r);
+  if (r->load_cause != 4) r->hold_cycles += hbd_ref_image_bytes(r->trees, r->depth) / 16u;
   if (r->bank[target].state == BANK_RETIRING_S && r->bank[target].holders > 0) {
     r->load_waiting = 1;
   } else {
     hbd_ref_ens_release(&r->bank[target].ens);
     r->bank[target].has_model = 0;
-    r->bank[target].faults = 0;
+    ref_drop_faults(r, target);
     r->bank[target].state = BANK_LOADING_S;
   }
 }
@@ -302,31 +304,31 @@ void hbd_ref_load_done(hbd_ref_t *r, uint64_t cycle) {
   r->load_status = (uint32_t)r->load_cause | (uint32_t)r->load_target << HBD_LOAD_BANK_BIT;
   r->load_status_mask = 0x1FFu;
   if (r->load_causes & (r->load_causes - 1)) r->load_status_mask &= ~0xFu;
+  ref_drop_faults(r, r->load_target);
   if (r->load_cause == 0) {
     b->state = BANK_READY_S;
     b->corrupt = 0;
+    b->corrupt_maybe = 0;
     hbd_ref_ens_release(&b->ens);
     b->ens = r->load_ens;
     b->has_model = r->load_has_ens;
     memset(&r->load_ens, 0, sizeof(r->load_ens));
     r->load_has_ens = 0;
-    b->faults = 0;
     if (r->load_armed && r->load_fault_word < body) {
       if (r->load_fault_bits) {
         b->fault[0].word = r->load_fault_word;
         b->fault[0].bits = r->load_fault_bits;
+        b->fault[0].id = ref_fault_new(r, r->load_target, r->load_fault_bits);
         b->faults = 1;
       }
       r->ecc_inj &= ~(1u << HBD_ECC_INJ_ARM);
     }
     ref_count(r, K_LOADS_OK);
     ref_irq(r, HBD_IRQ_LOAD_DONE);
-    scrub_uncertain(r);
   } else {
     b->state = BANK_EMPTY_S;
     hbd_ref_ens_release(&b->ens);
     b->has_model = 0;
-    b->faults = 0;
     /* A length refused at the command writes no word, so ARM stays set. */
     if (r->load_armed && r->load_fault_word < body && r->load_cause != 4)
       r->ecc_inj_mask &= ~(1u << HBD_ECC_INJ_ARM);
@@ -334,64 +336,7 @@ void hbd_ref_load_done(hbd_ref_t *r, uint64_t cycle) {
     ref_irq(r, HBD_IRQ_LOAD_ERR);
   }
   r->load_armed = 0;
-}
-
-/* SCRUBBER */
-static int scrubbed(const bank_t *b) {
-  return b->state == BANK_READY_S || b->state == BANK_LIVE_S || b->state == BANK_RETIRING_S;
-}
-
-static int ready_lost(const bank_t *b) {
-  if (b->state != BANK_READY_S) return 0;
-  for (int f = 0; f < b->faults; f++)
-    if (b->fault[f].bits >= 2) return 1;
-  return 0;
-}
-
-/* The model cannot time the scrubber, so while it runs over a planted fault
-   the ECC counters, their interrupts, the corrupt bits and a READY bank that
-   the fault would empty are left open until hbd_ref_scrub_sweep. */
-static void scrub_uncertain(hbd_ref_t *r) {
-  if (!r->scrub_int) return;
-  for (int b = 0; b < 2; b++)
-    if (scrubbed(&r->bank[b]) && r->bank[b].faults) r->ecc_uncertain = 1;
-}
-
-void hbd_ref_scrub_sweep(hbd_ref_t *r, uint64_t cycle) {
-  int open = 0;
-
-  hbd_ref_advance(r, cycle);
-  if (!r->scrub_int) {
-    ref_warn(r, "scrub sweep with the scrubber off");
-    return;
-  }
-  for (int i = 0; i < 2; i++) {
-    bank_t *b = &r->bank[i];
-    int kept = 0;
-
-    if (!scrubbed(b)) continue;
-    for (int f = 0; f < b->faults; f++) {
-      if (b->fault[f].bits < 2) {
-        ref_count(r, K_ECC_CORR);
-        ref_irq(r, HBD_IRQ_ECC_CORR);
-        continue;
-      }
-      ref_count(r, K_ECC_UNCORR);
-      ref_irq(r, HBD_IRQ_ECC_UNCORR);
-      b->corrupt = 1;
-      b->fault[kept++] = b->fault[f];
-    }
-    b->faults = kept;
-    if (kept && b->state == BANK_READY_S) {
-      b->state = BANK_EMPTY_S;
-      b->faults = 0;
-      ref_irq(r, HBD_IRQ_BANK_LOST);
-    } else if (kept) {
-      /* found again on every pass, so the count stays open */
-      open = 1;
-    }
-  }
-  r->ecc_uncertain = open;
+  ref_scrub_track(r);
 }
 
 /* SET VALIDITY */
@@ -436,6 +381,9 @@ static void start_of_frame(hbd_ref_t *r, uint64_t cycle, int injected, ctx_t *c)
   }
 
   if (r->swap_pend) {
+    for (int b = 0; b < 2; b++)
+      if (r->bank[b].state == BANK_READY_S && ref_ready_loss_open(r, b))
+        ref_warn(r, "swap at frame %u while the scrubber may be emptying READY bank %d", c->frame, b);
     for (int b = 0; b < 2; b++) {
       if (r->bank[b].state != BANK_READY_S) continue;
       for (int o = 0; o < 2; o++)
@@ -514,7 +462,7 @@ static void run_injection(hbd_ref_t *r, uint64_t cycle) {
         t->feat[i] = (int32_t)((w & 0xFFFFFFu) ^ 0x800000u) - 0x800000;
       }
       t->fflags = 0;   /* an injected vector carries no default flags */
-      ref_score_tile(r, &c, t, (int)j);
+      ref_score_tile(r, &c, t, (int)j, cycle, UINT64_MAX);
       if (c.rmode == 2) ref_tile_record(r, &c, t, (int)j, cycle);
     }
 
@@ -540,6 +488,8 @@ void hbd_ref_inject_done(hbd_ref_t *r, uint64_t cycle) {
   }
   r->inj = INJ_IDLE;
   r->clr_next_pixel = 1;
+  ref_lane_inject_end(r, r->inj_id, cycle);
+  ref_scrub_track(r);
 }
 
 /* PIXEL FRAME ENDS */
@@ -560,7 +510,7 @@ static void tile_done(hbd_ref_t *r, int idx, uint64_t make) {
   hbd_ref_features(&r->mom[idx], c->hist_reset ? NULL : &r->hist[idx], c->tile_log2, t->feat,
                    &t->fflags, t->dbl);
   t->has_dbl = 1;
-  ref_score_tile(r, c, t, idx);
+  ref_score_tile(r, c, t, idx, make - r->latency, make);
   if (c->rmode == 2) ref_tile_record(r, c, t, idx, make);
 }
 
@@ -687,7 +637,7 @@ static void pixels(hbd_ref_t *r, uint64_t tdata) {
   }
 }
 
-void hbd_ref_beat(hbd_ref_t *r, uint64_t cycle, uint64_t tdata, int tuser, int tlast) {
+static void beat(hbd_ref_t *r, uint64_t cycle, uint64_t tdata, int tuser, int tlast) {
   hbd_ref_advance(r, cycle);
   resolve_load_cmd(r, cycle, 0);
 
@@ -739,6 +689,11 @@ void hbd_ref_beat(hbd_ref_t *r, uint64_t cycle, uint64_t tdata, int tuser, int t
   try_start_injection(r, cycle);
 }
 
+void hbd_ref_beat(hbd_ref_t *r, uint64_t cycle, uint64_t tdata, int tuser, int tlast) {
+  beat(r, cycle, tdata, tuser, tlast);
+  ref_scrub_track(r);
+}
+
 uint64_t hbd_ref_frame(hbd_ref_t *r, uint64_t c0, const uint16_t *pix, int w, int h, int gap) {
   uint64_t cycle = c0;
 
@@ -756,8 +711,10 @@ uint64_t hbd_ref_frame(hbd_ref_t *r, uint64_t c0, const uint16_t *pix, int w, in
 
 void hbd_ref_advance(hbd_ref_t *r, uint64_t cycle) {
   if (cycle > r->now) r->now = cycle;
+  ref_scrub_resolve(r, r->now);
   resolve_load_cmd(r, cycle, 0);
   ref_flush_records(r, cycle);
+  ref_scrub_track(r);
 }
 
 /* REGISTERS */
@@ -810,6 +767,7 @@ static void ctrl_write(hbd_ref_t *r, uint64_t cycle, uint32_t v) {
   }
   if (v & HBD_BIT(HBD_CTRL_CNT_CLR)) {
     memset(r->cnt, 0, sizeof(r->cnt));
+    ref_ecc_snapshot_cnt(r);
     r->cnt[K_REC_MADE] = (uint32_t)r->inflight;
   }
   if (v & HBD_BIT(HBD_CTRL_TS_LOAD)) {
@@ -819,7 +777,7 @@ static void ctrl_write(hbd_ref_t *r, uint64_t cycle, uint32_t v) {
   }
 }
 
-int hbd_ref_apb_write(hbd_ref_t *r, uint64_t cycle, uint32_t addr, uint32_t data, uint32_t strb) {
+static int apb_write(hbd_ref_t *r, uint64_t cycle, uint32_t addr, uint32_t data, uint32_t strb) {
   uint32_t a = addr & 0xFFCu;
   int acc = reg_access(a);
   uint32_t bytes = 0;
@@ -837,6 +795,7 @@ int hbd_ref_apb_write(hbd_ref_t *r, uint64_t cycle, uint32_t addr, uint32_t data
     return 0;
   }
   if (a == 0x018) {
+    ref_ecc_snapshot_irq(r, data & bytes);
     r->irq_status &= ~(data & bytes);
     return 0;
   }
@@ -868,8 +827,14 @@ int hbd_ref_apb_write(hbd_ref_t *r, uint64_t cycle, uint32_t addr, uint32_t data
     r->ring_wr = 0;
     r->ring_rd = 0;
   }
-  if (a == 0x098) scrub_uncertain(r);
   return 0;
+}
+
+int hbd_ref_apb_write(hbd_ref_t *r, uint64_t cycle, uint32_t addr, uint32_t data, uint32_t strb) {
+  int err = apb_write(r, cycle, addr, data, strb);
+
+  ref_scrub_track(r);
+  return err;
 }
 
 int hbd_ref_reg_expect(const hbd_ref_t *r, uint32_t addr, uint32_t *value, uint32_t *mask) {
@@ -888,9 +853,14 @@ int hbd_ref_reg_expect(const hbd_ref_t *r, uint32_t addr, uint32_t *value, uint3
   } else if (a >= 0x140 && a <= 0x180) {
     v = r->live[(a - 0x140) / 4];
   } else if (a >= 0x200 && a <= 0x244) {
+    uint32_t lo, hi;
+
     v = r->cnt[(a - 0x200) / 4];
     m = r->cnt_mask[(a - 0x200) / 4];
-    if ((a == 0x230 || a == 0x234) && r->ecc_uncertain) m = 0;
+    if (hbd_ref_reg_range(r, a, &lo, &hi)) {
+      v = lo;
+      if (lo != hi) m = 0;
+    }
   } else {
     switch (a) {
       case 0x000: v = HBD_HBD_ID_VALUE; break;
@@ -907,13 +877,14 @@ int hbd_ref_reg_expect(const hbd_ref_t *r, uint32_t addr, uint32_t *value, uint3
             (uint32_t)r->bank[0].state << 8 | (uint32_t)r->bank[1].state << 12 |
             (uint32_t)r->bank[0].corrupt << 16 | (uint32_t)r->bank[1].corrupt << 17;
         if (r->ing == ING_DROP) m &= ~(1u << 5);
-        if (r->ecc_uncertain) m &= ~(3u << 16);
-        for (int b = 0; b < 2; b++)
-          if (r->ecc_uncertain && ready_lost(&r->bank[b])) m &= ~(7u << (HBD_STAT_BANK0_LSB + 4 * b));
+        for (int b = 0; b < 2; b++) {
+          if (ref_corrupt_open(r, b)) m &= ~(1u << (16 + b));
+          if (ref_ready_loss_open(r, b)) m &= ~(7u << (HBD_STAT_BANK0_LSB + 4 * b));
+        }
         break;
       case 0x018:
         v = r->irq_status;
-        if (r->ecc_uncertain) m &= ~(3u << HBD_IRQ_ECC_CORR | 1u << HBD_IRQ_BANK_LOST);
+        ref_ecc_irq(r, r->now, &v, &m);
         break;
       case 0x01C: v = r->irq_enable; break;
       case 0x020: v = r->load_status; m = r->load_status_mask | ~0x1FFu; break;
@@ -922,7 +893,7 @@ int hbd_ref_reg_expect(const hbd_ref_t *r, uint32_t addr, uint32_t *value, uint3
       case 0x02C: case 0x030: {
         const bank_t *b = &r->bank[(a - 0x02C) / 4];
         v = b->has_model && b->state >= BANK_READY_S ? b->ens.model_id : 0;
-        if (r->ecc_uncertain && ready_lost(b)) m = 0;
+        if (ref_ready_loss_open(r, (int)(a - 0x02C) / 4)) m = 0;
         break;
       }
       case 0x090: v = r->model_addr; break;

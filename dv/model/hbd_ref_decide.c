@@ -70,9 +70,12 @@ void ref_mask_inj_decisions(hbd_ref_t *r, int inj_id) {
 }
 
 /* TILE SCORING */
-static void ecc_check(hbd_ref_t *r, bank_t *b, tile_t *t) {
+/* Each evaluation that meets a stored fault is an ECC event between the
+   tile's first possible read and the latest time it is scored. */
+static void ecc_check(hbd_ref_t *r, const ctx_t *c, bank_t *b, tile_t *t, uint64_t lo,
+                      uint64_t hi) {
   const hbd_ref_ens_t *e = &b->ens;
-  int corr_trees = 0, uncorr_trees = 0;
+  int uncorr_trees = 0;
 
   for (int f = 0; f < b->faults; f++) {
     size_t q = b->fault[f].word / (size_t)e->trees;
@@ -84,29 +87,28 @@ static void ecc_check(hbd_ref_t *r, bank_t *b, tile_t *t) {
     node = (int)(q - (((size_t)1 << level) - 1));
     leaf = hbd_ref_ens_leaf(e, tree, t->feat);
     if ((leaf >> (e->depth - level)) != node) continue;
-    if (b->fault[f].bits >= 2)
+    if (b->fault[f].bits >= 2) {
       uncorr_trees++;
-    else
-      corr_trees++;
+      ref_lane_event(r, K_ECC_UNCORR, -1, c->inj_id, lo, hi);
+    } else {
+      ref_lane_event(r, K_ECC_CORR, b->fault[f].id, c->inj_id, lo, hi);
+    }
   }
   if (uncorr_trees) {
     t->derr = 1;
     t->uncertain |= U_SCORE | U_HIT;
     b->corrupt = 1;
-    r->cnt[K_ECC_UNCORR] += (uint32_t)uncorr_trees;
-    ref_irq(r, HBD_IRQ_ECC_UNCORR);
-  }
-  if (corr_trees) {
-    r->cnt[K_ECC_CORR] += (uint32_t)corr_trees;
-    ref_irq(r, HBD_IRQ_ECC_CORR);
   }
 }
 
 /* With no model the lanes still run, but their scores are not defined. The
    model assumes they report no ECC events. */
-void ref_score_tile(hbd_ref_t *r, const ctx_t *c, tile_t *t, int tile_index) {
+void ref_score_tile(hbd_ref_t *r, const ctx_t *c, tile_t *t, int tile_index, uint64_t lo,
+                    uint64_t hi) {
   bank_t *b = &r->bank[c->bank];
   const hbd_ref_ens_t *e = &b->ens;
+
+  r->hold_cycles += (uint64_t)(r->depth + 1) * (uint64_t)(r->trees / r->lanes + 2);
 
   memset(t->score, 0, sizeof(t->score));
   t->derr = 0;
@@ -120,7 +122,7 @@ void ref_score_tile(hbd_ref_t *r, const ctx_t *c, tile_t *t, int tile_index) {
   }
 
   hbd_ref_ens_score(e, t->feat, t->score);
-  ecc_check(r, b, t);
+  ecc_check(r, c, b, t, lo, hi);
   t->cls = hbd_ref_tile_winner(t->score, c->thr, c->classes, &t->margin);
   t->hit = t->margin >= 0;
 
@@ -163,6 +165,9 @@ void ref_decide(hbd_ref_t *r, const ctx_t *c, tile_t *tiles, uint64_t e0) {
   d.derr = derr;
   d.no_model = !c->bank_valid;
   d.valid = c->bank_valid && !derr && !r->bank[c->bank].corrupt;
+  if (c->bank_valid && ref_corrupt_open(r, c->bank))
+    ref_warn(r, "frame %u decided while a scrub find may be marking bank %d corrupt", c->frame,
+             c->bank);
   d.hist_reset = c->hist_reset;
   d.clr_persist = c->clr_persist;
   d.tile = win;

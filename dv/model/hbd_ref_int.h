@@ -31,7 +31,33 @@ enum { BANK_EMPTY_S, BANK_LOADING_S, BANK_READY_S, BANK_LIVE_S, BANK_RETIRING_S 
 typedef struct {
   size_t word;
   int bits;            /* stored bits flipped: 1 correctable, 2 uncorrectable */
+  int id;              /* its scrub record */
 } fault_t;
+
+/* Scrub record of a planted fault. The scrubber's reads are not seen at the
+   ports, so each exposure (scrubber on, bank scrubbed) is a segment with an
+   earliest and a latest first find. */
+typedef struct {
+  int bank, bits;
+  int alive;           /* still stored in its bank */
+  int seg_on;
+  uint32_t seg_int;
+  uint64_t seg_start, seg_hold, seg_extra;
+  uint64_t first_open; /* first cycle of any exposure, UINT64_MAX before */
+  uint32_t finds_lo, finds_hi;   /* finds in closed segments */
+  uint64_t fixed_by;   /* correctable: rewritten by this cycle, UINT64_MAX while unknown */
+  int resolved;        /* first find certain and applied */
+  int ready_seg;       /* the open segment began in a READY bank */
+} sfault_t;
+
+/* ECC event of one tree evaluation, counted between lo and hi. A correction
+   races the scrubber's rewrite of its fault, an uncorrectable read does not. */
+typedef struct {
+  int counter;
+  int fault;           /* scrub record of a correctable fault, -1 otherwise */
+  int inj_id;          /* injected tile: hi stays open until the injection ends */
+  uint64_t lo, hi;
+} lane_event_t;
 
 typedef struct {
   int state;
@@ -41,6 +67,7 @@ typedef struct {
   hbd_ref_ens_t ens;
   fault_t fault[MAX_FAULTS];
   int faults;
+  int corrupt_maybe;   /* a scrub find that sets the corrupt bit may have happened */
 } bank_t;
 
 /* Frame context latched at start of frame */
@@ -132,7 +159,16 @@ struct hbd_ref {
   int load_fault_bits;
   hbd_ref_ens_t load_ens;
   int load_has_ens;
-  int ecc_uncertain;
+
+  /* scrubber and ECC events */
+  sfault_t *sf;
+  size_t sf_count, sf_cap;
+  lane_event_t *lev;
+  size_t lev_count, lev_cap;
+  uint64_t hold_cycles;   /* scrub reads held back by tree evaluations and loader writes */
+  uint32_t lost, lost_maybe;
+  uint32_t ecc_clr_lo[2], ecc_clr_hi[2];   /* ECC counts at the last CTRL.CNT_CLR */
+  uint32_t irq_clr_lo[3], irq_clr_hi[3];   /* counts at the last W1C of ECC_CORR, ECC_UNCORR, BANK_LOST */
 
   /* ingress and the pixel frame in progress */
   int ing;
@@ -186,8 +222,25 @@ void ref_release_bank(hbd_ref_t *r, const ctx_t *c);
 void ref_irq(hbd_ref_t *r, int bit);
 void ref_count(hbd_ref_t *r, int counter);
 
+/* hbd_ref_scrub.c */
+int ref_scrubbed(const bank_t *b);
+int ref_fault_new(hbd_ref_t *r, int bank, int bits);
+void ref_drop_faults(hbd_ref_t *r, int bank);
+void ref_scrub_track(hbd_ref_t *r);
+void ref_scrub_resolve(hbd_ref_t *r, uint64_t cycle);
+void ref_lane_event(hbd_ref_t *r, int counter, int fault, int inj_id, uint64_t lo, uint64_t hi);
+void ref_lane_inject_end(hbd_ref_t *r, int inj_id, uint64_t cycle);
+void ref_ecc_count(const hbd_ref_t *r, int which, uint64_t t, uint32_t *lo, uint32_t *hi);
+int ref_ready_loss_open(const hbd_ref_t *r, int bank);
+int ref_corrupt_open(const hbd_ref_t *r, int bank);
+void ref_ecc_snapshot_cnt(hbd_ref_t *r);
+void ref_ecc_snapshot_irq(hbd_ref_t *r, uint32_t cleared);
+void ref_ecc_irq(const hbd_ref_t *r, uint64_t t, uint32_t *value, uint32_t *mask);
+void ref_free_scrub(hbd_ref_t *r);
+
 /* hbd_ref_decide.c */
-void ref_score_tile(hbd_ref_t *r, const ctx_t *c, tile_t *t, int tile_index);
+void ref_score_tile(hbd_ref_t *r, const ctx_t *c, tile_t *t, int tile_index, uint64_t lo,
+                    uint64_t hi);
 void ref_decide(hbd_ref_t *r, const ctx_t *c, tile_t *tiles, uint64_t e0);
 void ref_mask_inj_decisions(hbd_ref_t *r, int inj_id);
 

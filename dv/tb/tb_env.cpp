@@ -291,6 +291,12 @@ bool wait_for(const std::function<bool()> &done, uint64_t timeout, const char *w
   return ok;
 }
 
+// Waits until the model has every planted fault's first scrub find behind it.
+void wait_scrub_settled() {
+  uint64_t settled = hbd_ref_scrub_settled(ref);
+  if (settled > edge) wait(settled - edge);
+}
+
 void spawn(const std::string &name, std::function<void()> body) { make_fiber(name, std::move(body)); }
 
 void set_budget(uint64_t cycles) { budget = edge + cycles; }
@@ -344,6 +350,10 @@ void apb_complete(uint64_t n, uint32_t prdata, bool pslverr) {
     bool ok = ((prdata & mask) == (exp & mask)) && (pslverr == (exp_err != 0));
     check(ok, "APB read 0x%03x = 0x%08x err %d, expected 0x%08x err %d under mask 0x%08x",
           op->addr, prdata, pslverr, exp, exp_err, mask);
+    uint32_t lo = 0, hi = 0;
+    if (!pslverr && hbd_ref_reg_range(ref, op->addr, &lo, &hi))
+      check(prdata >= lo && prdata <= hi, "APB read 0x%03x = %u, expected %u to %u", op->addr,
+            prdata, lo, hi);
   }
 }
 

@@ -35,6 +35,7 @@ int failures();
 uint64_t now();
 void wait(uint64_t cycles);
 bool wait_for(const std::function<bool()> &done, uint64_t timeout, const char *what);
+void wait_scrub_settled();
 void spawn(const std::string &name, std::function<void()> body);
 void set_budget(uint64_t cycles);
 const std::string &out_dir();

@@ -803,7 +803,8 @@ void test_review_store() {
 // SCRUBBER
 // Single-bit errors armed in both banks with the scrubber walking them while
 // frames are scored. Corrections never change a score, so every record is
-// still compared; the model leaves the ECC counters and status bits open.
+// still compared. The model bounds CNT_ECC_CORR, because a lane can read a
+// fault before or after the scrubber rewrites it.
 void test_scrub() {
   const Case &c = load_case(case_name("main256"));
   int scenes = scene_frames(c);
@@ -824,10 +825,15 @@ void test_scrub() {
   wait_stream();
   wr(HBD_REG_SCRUB_INT, 1);
   send_frame(c.frames[5 % scenes], traffic());
+  wait_stream();
+  wait_scrub_settled();
   finish();
   uint32_t corrected = rd_raw(HBD_REG_CNT_ECC_CORR);
   uint32_t uncorrectable = rd_raw(HBD_REG_CNT_ECC_UNCORR);
-  info("scrub: CNT_ECC_CORR %u, CNT_ECC_UNCORR %u", corrected, uncorrectable);
+  uint32_t lo = 0, hi = 0;
+  hbd_ref_reg_range(model(), HBD_REG_CNT_ECC_CORR, &lo, &hi);
+  info("scrub: CNT_ECC_CORR %u (model range %u to %u), CNT_ECC_UNCORR %u", corrected, lo, hi,
+       uncorrectable);
   check(corrected > 0 && uncorrectable == 0, "single-bit errors under scrub: %u corrected, %u uncorrectable",
         corrected, uncorrectable);
 }

@@ -125,6 +125,14 @@ void set_injection(const Case &c, int frames, int tiles) {
   wr(HBD_REG_INJ_TILES, (uint32_t)tiles);
 }
 
+// Reads a register that the model must predict in every bit at this point.
+void rd_exact(uint32_t addr) {
+  uint32_t value = 0, mask = 0;
+  rd(addr);
+  hbd_ref_reg_expect(model(), addr, &value, &mask);
+  check(mask == 0xFFFFFFFFu, "register 0x%03x predicted only under mask 0x%08x", addr, mask);
+}
+
 // CLOSING CHECKS
 void final_registers() {
   static const uint32_t regs[] = {HBD_REG_STATUS,      HBD_REG_IRQ_STATUS, HBD_REG_LOAD_STATUS,
@@ -441,9 +449,10 @@ void test_review_ready_corrupt() {
   load(kImageB, c.ens[1].image);
   wr(HBD_REG_SCRUB_INT, interval);
   wait(sweep);
-  hbd_ref_scrub_sweep(model(), now());
-  rd(HBD_REG_STATUS);
-  rd(HBD_REG_CNT_ECC_CORR);
+  wait_scrub_settled();
+  rd_exact(HBD_REG_STATUS);
+  rd_exact(HBD_REG_IRQ_STATUS);
+  rd_exact(HBD_REG_CNT_ECC_CORR);
   ctrl(HBD_CTRL_SWAP);
   send_frame(frame(1), traffic());
   settle();
@@ -456,11 +465,12 @@ void test_review_ready_corrupt() {
   load(kImageA, c.ens[0].image);
   wr(HBD_REG_SCRUB_INT, interval);
   wait(sweep);
-  hbd_ref_scrub_sweep(model(), now());
-  rd(HBD_REG_STATUS);
+  wait_scrub_settled();
+  rd_exact(HBD_REG_STATUS);
   rd(HBD_REG_LOAD_STATUS);
-  rd(HBD_REG_IRQ_STATUS);
-  rd(HBD_REG_CNT_ECC_UNCORR);
+  rd_exact(HBD_REG_IRQ_STATUS);
+  rd_exact(HBD_REG_CNT_ECC_UNCORR);
+  rd_exact(HBD_REG_MODEL_ID0);
   rd(HBD_REG_CNT_LOADS_ERR);
   ctrl(HBD_CTRL_SWAP);
   send_frame(frame(2), traffic());
@@ -615,11 +625,13 @@ void test_review_scrub_rate() {
     check(found && found - start <= bound,
           "scrubber at interval %u: fault found after %llu cycles, one pass of both banks is %llu",
           interval, (unsigned long long)(found ? found - start : 0), (unsigned long long)bound);
-    // The one fault is rewritten once CNT_ECC_CORR has risen, so the pass
-    // is complete for the model.
-    if (found) hbd_ref_scrub_sweep(model(), now());
+    // Compared against the model's range at once, then exactly once its
+    // latest find has passed.
     rd(HBD_REG_CNT_ECC_CORR);
-    rd(HBD_REG_STATUS);
+    wait_scrub_settled();
+    rd_exact(HBD_REG_CNT_ECC_CORR);
+    rd_exact(HBD_REG_IRQ_STATUS);
+    rd_exact(HBD_REG_STATUS);
   }
   wr(HBD_REG_SCRUB_INT, 0);
   finish();

@@ -26,6 +26,7 @@ static int passed, failed;
 /* IMAGE BUILDER (4 trees of depth 2) */
 #define TREES 4
 #define DEPTH 2
+#define WORDS (TREES * ((2 << DEPTH) - 1))
 #define MODEL_ID 0xABCD1234u
 
 static void wr32(uint8_t *p, uint32_t v) {
@@ -1002,6 +1003,64 @@ static uint32_t reg_mask(hbd_ref_t *r, uint32_t addr) {
   return m;
 }
 
+/* Counter range as hi << 16 | lo */
+static uint32_t reg_range(hbd_ref_t *r, uint32_t addr) {
+  uint32_t lo = 0, hi = 0;
+  hbd_ref_advance(r, cyc + 1);
+  CHECK(hbd_ref_reg_range(r, addr, &lo, &hi), "no range for 0x%03x", addr);
+  return hi << 16 | lo;
+}
+
+/* A correction by a lane and the scrubber's rewrite of the same word */
+static void test_scrub_race(void) {
+  hbd_ref_t *r = hbd_ref_new(16, 512, 4, TREES, DEPTH);
+  static uint8_t img[4096];
+  static uint16_t px[256 * 256];
+  size_t size = build_image(img);
+  uint64_t e0;
+
+  cyc = 0;
+  apb(r, HBD_REG_FRAME_W, 256);
+  apb(r, HBD_REG_FRAME_H, 256);
+  apb(r, HBD_REG_TILE_LOG2, 6);
+  apb(r, HBD_REG_TILES_X, 4);
+  apb(r, HBD_REG_TILES_Y, 4);
+  apb(r, HBD_REG_ECC_INJ_WORD, 0);
+  apb(r, HBD_REG_ECC_INJ, 3u | HBD_BIT(HBD_ECC_INJ_ARM));
+  load_now(r, 0x10000, img, size);
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_APPLY) | HBD_BIT(HBD_CTRL_SWAP));
+
+  /* scrubber off: every tile's correction is certain */
+  e0 = hbd_ref_frame(r, cyc + 10, px, 256, 256, 0);
+  cyc = e0 + 1000;
+  CHECK_EQ(reg_range(r, HBD_REG_CNT_ECC_CORR), 16u << 16 | 16u);
+  CHECK_EQ(reg_mask(r, HBD_REG_CNT_ECC_CORR), 0xFFFFFFFFu);
+
+  /* a slow scrubber: the rewrite may come before any tile of the next frame */
+  apb(r, HBD_REG_SCRUB_INT, 1000);
+  CHECK_EQ(reg_range(r, HBD_REG_CNT_ECC_CORR), 17u << 16 | 16u);
+  e0 = hbd_ref_frame(r, cyc + 10, px, 256, 256, 0);
+  cyc = e0 + 1000;
+  CHECK_EQ(reg_range(r, HBD_REG_CNT_ECC_CORR), 33u << 16 | 16u);
+  CHECK_EQ(reg_mask(r, HBD_REG_CNT_ECC_CORR), 0);
+  CHECK_EQ(reg_mask(r, HBD_REG_IRQ_STATUS) >> HBD_IRQ_ECC_CORR & 1, 1);
+  CHECK(hbd_ref_scrub_settled(r) > cyc, "rewrite open after the frame");
+  cyc = hbd_ref_scrub_settled(r) + 2;
+  CHECK_EQ(reg_range(r, HBD_REG_CNT_ECC_CORR), 33u << 16 | 17u);
+  CHECK_EQ(hbd_ref_scrub_settled(r), 0);
+
+  /* rewritten: a later frame corrects nothing */
+  e0 = hbd_ref_frame(r, cyc + 10, px, 256, 256, 0);
+  cyc = e0 + 1000;
+  CHECK_EQ(reg_range(r, HBD_REG_CNT_ECC_CORR), 33u << 16 | 17u);
+
+  /* the counters' clear keeps the range */
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_CNT_CLR));
+  CHECK_EQ(reg_range(r, HBD_REG_CNT_ECC_CORR), 16u << 16 | 0u);
+  CHECK_EQ(hbd_ref_warnings(r), 0);
+  hbd_ref_free(r);
+}
+
 static void test_store_rules(void) {
   hbd_ref_t *r = hbd_ref_new(16, 512, 4, TREES, DEPTH);
   static uint8_t img[4096];
@@ -1038,8 +1097,11 @@ static void test_store_rules(void) {
   load_now(r, 0x10000, img, size);
   apb(r, HBD_REG_SCRUB_INT, 3);
   CHECK_EQ(reg_mask(r, HBD_REG_CNT_ECC_CORR), 0);
-  hbd_ref_scrub_sweep(r, cyc += 1000);
+  CHECK_EQ(reg_range(r, HBD_REG_CNT_ECC_CORR), 1u << 16);
+  CHECK(hbd_ref_scrub_settled(r) > cyc + 2 * 3 * WORDS, "first find not before two passes");
+  cyc = hbd_ref_scrub_settled(r) + 2;
   CHECK_EQ(reg_mask(r, HBD_REG_CNT_ECC_CORR), 0xFFFFFFFFu);
+  CHECK_EQ(reg_range(r, HBD_REG_CNT_ECC_CORR), 1u << 16 | 1u);
   CHECK_EQ(reg(r, HBD_REG_CNT_ECC_CORR), 1);
   CHECK_EQ(reg(r, HBD_REG_CNT_ECC_UNCORR), 0);
   CHECK_EQ((reg(r, HBD_REG_STATUS) >> 8) & 7, 2);
@@ -1049,8 +1111,10 @@ static void test_store_rules(void) {
   apb(r, HBD_REG_ECC_INJ, 4u | 9u << 8 | HBD_BIT(HBD_ECC_INJ_ARM) | HBD_BIT(HBD_ECC_INJ_DOUBLE));
   load_now(r, 0x10000, img, size);
   apb(r, HBD_REG_SCRUB_INT, 3);
-  CHECK_EQ(reg_mask(r, HBD_REG_STATUS) & 0x37700u, 0x07000u);   /* bank 0 and the corrupt bits open */
-  hbd_ref_scrub_sweep(r, cyc += 1000);
+  CHECK_EQ(reg_mask(r, HBD_REG_STATUS) & 0x37700u, 0x27000u);   /* bank 0 and its corrupt bit open */
+  CHECK_EQ(reg_mask(r, HBD_REG_IRQ_STATUS) >> HBD_IRQ_BANK_LOST & 1, 0);
+  CHECK_EQ(reg_range(r, HBD_REG_CNT_ECC_UNCORR), 1u << 16);
+  cyc = hbd_ref_scrub_settled(r) + 2;
   CHECK_EQ(reg(r, HBD_REG_STATUS) & 0x37700u, 0x13000u);
   CHECK_EQ(reg(r, HBD_REG_IRQ_STATUS) >> HBD_IRQ_BANK_LOST & 1, 1);
   CHECK_EQ(reg(r, HBD_REG_CNT_ECC_UNCORR), 1);
@@ -1071,6 +1135,7 @@ int main(void) {
   test_features();
   test_ensemble();
   test_block();
+  test_scrub_race();
   test_ring();
   test_pixel();
   test_rules();
