@@ -556,18 +556,25 @@ and a pass over S scrubbed banks takes S * W * ``SCRUB_INT`` cycles (3,968
 cycles for both banks at the small build and an interval of 1).
 
 The walk starts at word 0 of bank 0 after reset and keeps its place while
-``SCRUB_INT`` is 0. Tree evaluations and loader writes are not timed at the
-ports, so while they run the schedule is bounded rather than fixed:
+``SCRUB_INT`` is 0. Until the scrubber's first read it therefore waits at word
+0 of a scrubbed bank, and that word is the first one read. Tree evaluations
+and loader writes are not timed at the ports, so while they run the schedule
+is bounded rather than fixed:
 
 - every scored tile holds the scrubber back by at most
   (``DEPTH`` + 1) * (``TREES/LANES`` + 2) cycles, and every beat of a load by
   at most one;
-- from any point of the walk, each word of a bank that stays scrubbed is read
-  within 2 * W reads;
-- a fault in such a bank is therefore found and acted on within
-  (2 * W + 1) * ``SCRUB_INT`` + P + 64 cycles, plus these hold-backs, after
-  the later of the cycle in which the bank became scrubbed and the last write
-  to ``SCRUB_INT`` (P is the interval that write replaced);
+- let k be the number of words the walk reads before a given word. Before
+  the first read after reset, k follows from the walk order. Otherwise k is at
+  most 2 * W - 1, from any point of the walk, as long as the word's bank stays
+  scrubbed;
+- a word is read no sooner than k * ``SCRUB_INT`` cycles after the later of
+  the cycle in which its bank became scrubbed and the last write to
+  ``SCRUB_INT``, and a fault in it is found and acted on within
+  (k + 1) * ``SCRUB_INT`` + P + 64 cycles of that point, plus the hold-backs
+  (P is the interval that the write replaced);
+- a bank that joins or leaves the walk in the meantime voids the first case,
+  and k is then taken as 0 for the earliest find and 2 * W - 1 for the latest;
 - an uncorrectable word in a LIVE or RETIRING bank is found again on every
   pass, no sooner than W * ``SCRUB_INT`` cycles after its previous find.
 

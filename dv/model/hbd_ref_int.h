@@ -43,7 +43,10 @@ typedef struct {
   int seg_on;
   uint32_t seg_int;
   uint64_t seg_start, seg_hold, seg_extra;
-  uint64_t first_open; /* first cycle of any exposure, UINT64_MAX before */
+  uint64_t seg_early;  /* earliest find of the open segment */
+  int seg_tight;       /* the walk's start was known, seg_reads reads reach the word */
+  uint64_t seg_reads;
+  uint64_t first_open; /* earliest find of any segment, UINT64_MAX before */
   uint32_t finds_lo, finds_hi;   /* finds in closed segments */
   uint64_t fixed_by;   /* correctable: rewritten by this cycle, UINT64_MAX while unknown */
   int resolved;        /* first find certain and applied */
@@ -166,6 +169,9 @@ struct hbd_ref {
   lane_event_t *lev;
   size_t lev_count, lev_cap;
   uint64_t hold_cycles;   /* scrub reads held back by tree evaluations and loader writes */
+  int walk_unknown;    /* the scrubber has read since reset */
+  int walk_bank;       /* word 0 of this bank is the walk's next word while walk_unknown is 0 */
+  int scrub_was_on, scrubbed_set;
   uint32_t lost, lost_maybe;
   uint32_t ecc_clr_lo[2], ecc_clr_hi[2];   /* ECC counts at the last CTRL.CNT_CLR */
   uint32_t irq_clr_lo[3], irq_clr_hi[3];   /* counts at the last W1C of ECC_CORR, ECC_UNCORR, BANK_LOST */

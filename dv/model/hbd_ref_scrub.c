@@ -70,9 +70,13 @@ void ref_free_scrub(hbd_ref_t *r) {
 /* Every word of a scrubbed bank is read within 2 W reads from any point of
    the walk, whether or not the other bank joins or leaves it. Each read a
    tree evaluation or a loader write holds back delays the walk by a cycle. */
-static uint64_t seg_due(const hbd_ref_t *r, const sfault_t *f) {
-  return f->seg_start + (2u * bank_words(r) + 1u) * f->seg_int + f->seg_extra + SCRUB_SLACK +
+static uint64_t seg_due_reads(const hbd_ref_t *r, const sfault_t *f, uint64_t reads) {
+  return f->seg_start + reads * f->seg_int + f->seg_extra + SCRUB_SLACK +
          (r->hold_cycles - f->seg_hold);
+}
+
+static uint64_t seg_due(const hbd_ref_t *r, const sfault_t *f) {
+  return seg_due_reads(r, f, f->seg_tight ? f->seg_reads + 1u : 2u * bank_words(r));
 }
 
 /* Finds of one fault up to cycle t, closed segments plus the open one. The
@@ -80,12 +84,12 @@ static uint64_t seg_due(const hbd_ref_t *r, const sfault_t *f) {
 static void finds(const hbd_ref_t *r, const sfault_t *f, uint64_t t, uint32_t *lo, uint32_t *hi) {
   uint64_t l = f->finds_lo, h = f->finds_hi;
 
-  if (f->seg_on && t >= f->seg_start) {
+  if (f->seg_on && t >= f->seg_early) {
     uint64_t due = seg_due(r, f);
     uint64_t pass_min = bank_words(r) * f->seg_int;
-    uint64_t pass_max = due - f->seg_start;
+    uint64_t pass_max = seg_due_reads(r, f, 2u * bank_words(r)) - f->seg_start;
 
-    h += 1u + (t - f->seg_start) / pass_min;
+    h += 1u + (t - f->seg_early) / pass_min;
     if (t > due) l += 1u + (t - due) / pass_max;
   }
   if (f->bits < 2 || f->ready_seg || f->resolved == 2) {
@@ -110,14 +114,27 @@ static void seg_close(hbd_ref_t *r, sfault_t *f, uint64_t t) {
   }
 }
 
-static void seg_open(hbd_ref_t *r, sfault_t *f, uint64_t t, uint32_t extra) {
+/* reads reach the fault's word in reads + 1 reads from the segment's start
+   when the walk's place is known, otherwise reads is negative */
+static void seg_open(hbd_ref_t *r, sfault_t *f, uint64_t t, uint32_t extra, int64_t reads) {
   f->seg_on = 1;
   f->seg_int = r->scrub_int;
   f->seg_start = t;
   f->seg_hold = r->hold_cycles;
   f->seg_extra = extra;
   f->ready_seg = r->bank[f->bank].state == BANK_READY_S;
-  if (f->first_open == NEVER) f->first_open = t;
+  f->seg_tight = reads >= 0;
+  f->seg_reads = reads >= 0 ? (uint64_t)reads : 0;
+  f->seg_early = t + f->seg_reads * f->seg_int;
+  if (f->seg_early < f->first_open) f->first_open = f->seg_early;
+}
+
+/* A bank that joins the walk delays it and one that leaves can move it on,
+   so a known start no longer holds. */
+static void seg_loosen(hbd_ref_t *r, sfault_t *f) {
+  f->seg_tight = 0;
+  if (f->seg_early > r->now) f->seg_early = r->now;
+  if (f->first_open > r->now) f->first_open = r->now;
 }
 
 /* The bank's stored faults go with a load or an emptied bank. */
@@ -135,6 +152,17 @@ void ref_drop_faults(hbd_ref_t *r, int bank) {
 /* Opens and closes the exposure of every stored fault after a change of
    SCRUB_INT or of a bank state. */
 void ref_scrub_track(hbd_ref_t *r) {
+  int set = ref_scrubbed(&r->bank[0]) | ref_scrubbed(&r->bank[1]) << 1;
+  int start = -1;
+
+  /* Until its first read the walk waits at word 0 of a scrubbed bank, and it
+     reads that word first once SCRUB_INT is set. */
+  if (!r->walk_unknown && !(set >> r->walk_bank & 1) && (set >> (1 - r->walk_bank) & 1))
+    r->walk_bank = 1 - r->walk_bank;
+  if (r->scrub_int && !r->scrub_was_on && !r->walk_unknown && (set >> r->walk_bank & 1))
+    start = r->walk_bank;
+  if (r->scrub_int && set) r->walk_unknown = 1;
+
   for (int bank = 0; bank < 2; bank++) {
     bank_t *b = &r->bank[bank];
     int exposed = r->scrub_int != 0 && ref_scrubbed(b);
@@ -142,15 +170,22 @@ void ref_scrub_track(hbd_ref_t *r) {
     for (int i = 0; i < b->faults; i++) {
       sfault_t *f = &r->sf[b->fault[i].id];
       uint32_t old = f->seg_int;
+      int64_t reads = -1;
+
+      if (f->seg_on && set != r->scrubbed_set) seg_loosen(r, f);
+      if (start >= 0)
+        reads = (int64_t)b->fault[i].word + (bank == start ? 0 : (int64_t)bank_words(r));
 
       if (f->seg_on && (!exposed || f->seg_int != r->scrub_int)) {
         if (!r->scrub_int && f->bits >= 2 && f->ready_seg && !f->resolved)
           ref_warn(r, "scrubber stopped before a READY bank's uncorrectable word was certainly found");
         seg_close(r, f, r->now);
       }
-      if (exposed && !f->seg_on) seg_open(r, f, r->now, old);
+      if (exposed && !f->seg_on) seg_open(r, f, r->now, old, reads);
     }
   }
+  r->scrubbed_set = set;
+  r->scrub_was_on = r->scrub_int != 0;
 }
 
 /* The first find of a fault is certain once its latest find has passed. */

@@ -595,7 +595,9 @@ void test_review_inject_error() {
 // SCRUB RATE
 // A single-bit fault in the READY bank, with no traffic and no load, must be
 // found within one pass over both banks at one word every SCRUB_INT cycles.
-// Measured at intervals 1 and 8, each on a fresh fault.
+// Measured at intervals 1 and 8, each on a fresh fault. Every poll is
+// compared with the model. It knows the walk's place before the first read,
+// so the first find must fall in a window of one interval plus 64 cycles.
 void test_review_scrub_rate() {
   const Case &c = load_case(case_name("main256"));
   const uint64_t words = (uint64_t)build.trees * ((2ull << build.depth) - 1);
@@ -617,7 +619,7 @@ void test_review_scrub_rate() {
     uint64_t bound = 2 * words * interval + slack;
     uint64_t found = 0;
     while (!found && now() - start < 4 * bound) {
-      if (rd_raw(HBD_REG_CNT_ECC_CORR) != base) found = last_access_edge();
+      if (rd(HBD_REG_CNT_ECC_CORR) != base) found = last_access_edge();
       wait(16);
     }
     info("FIGURE scrubber at interval %u found the fault %llu cycles after it was enabled, bound %llu",

@@ -1017,7 +1017,7 @@ static void test_scrub_race(void) {
   static uint8_t img[4096];
   static uint16_t px[256 * 256];
   size_t size = build_image(img);
-  uint64_t e0;
+  uint64_t e0, on;
 
   cyc = 0;
   apb(r, HBD_REG_FRAME_W, 256);
@@ -1036,23 +1036,42 @@ static void test_scrub_race(void) {
   CHECK_EQ(reg_range(r, HBD_REG_CNT_ECC_CORR), 16u << 16 | 16u);
   CHECK_EQ(reg_mask(r, HBD_REG_CNT_ECC_CORR), 0xFFFFFFFFu);
 
-  /* a slow scrubber: the rewrite may come before any tile of the next frame */
+  /* the walk has not moved since reset, so the fault at word 0 of bank 0
+     is its first read */
   apb(r, HBD_REG_SCRUB_INT, 1000);
+  on = cyc;
   CHECK_EQ(reg_range(r, HBD_REG_CNT_ECC_CORR), 17u << 16 | 16u);
+  CHECK_EQ(hbd_ref_scrub_settled(r), on + 1000 + 64 + 1);
+  cyc = hbd_ref_scrub_settled(r) + 2;
+  CHECK_EQ(reg_range(r, HBD_REG_CNT_ECC_CORR), 17u << 16 | 17u);
   e0 = hbd_ref_frame(r, cyc + 10, px, 256, 256, 0);
   cyc = e0 + 1000;
-  CHECK_EQ(reg_range(r, HBD_REG_CNT_ECC_CORR), 33u << 16 | 16u);
+  CHECK_EQ(reg_range(r, HBD_REG_CNT_ECC_CORR), 17u << 16 | 17u);
+
+  /* the same fault in the other bank with the walk's place unknown */
+  apb(r, HBD_REG_SCRUB_INT, 0);
+  apb(r, HBD_REG_ECC_INJ, 3u | HBD_BIT(HBD_ECC_INJ_ARM));
+  load_now(r, 0x10000, img, size);
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_SWAP));
+  e0 = hbd_ref_frame(r, cyc + 10, px, 256, 256, 0);
+  cyc = e0 + 1000;
+  CHECK_EQ(reg_range(r, HBD_REG_CNT_ECC_CORR), 33u << 16 | 33u);
+  apb(r, HBD_REG_SCRUB_INT, 1000);
+  CHECK_EQ(reg_range(r, HBD_REG_CNT_ECC_CORR), 34u << 16 | 33u);
+  e0 = hbd_ref_frame(r, cyc + 10, px, 256, 256, 0);
+  cyc = e0 + 1000;
+  CHECK_EQ(reg_range(r, HBD_REG_CNT_ECC_CORR), 50u << 16 | 33u);
   CHECK_EQ(reg_mask(r, HBD_REG_CNT_ECC_CORR), 0);
   CHECK_EQ(reg_mask(r, HBD_REG_IRQ_STATUS) >> HBD_IRQ_ECC_CORR & 1, 1);
   CHECK(hbd_ref_scrub_settled(r) > cyc, "rewrite open after the frame");
   cyc = hbd_ref_scrub_settled(r) + 2;
-  CHECK_EQ(reg_range(r, HBD_REG_CNT_ECC_CORR), 33u << 16 | 17u);
+  CHECK_EQ(reg_range(r, HBD_REG_CNT_ECC_CORR), 50u << 16 | 34u);
   CHECK_EQ(hbd_ref_scrub_settled(r), 0);
 
   /* rewritten: a later frame corrects nothing */
   e0 = hbd_ref_frame(r, cyc + 10, px, 256, 256, 0);
   cyc = e0 + 1000;
-  CHECK_EQ(reg_range(r, HBD_REG_CNT_ECC_CORR), 33u << 16 | 17u);
+  CHECK_EQ(reg_range(r, HBD_REG_CNT_ECC_CORR), 50u << 16 | 34u);
 
   /* the counters' clear keeps the range */
   apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_CNT_CLR));
@@ -1066,6 +1085,7 @@ static void test_store_rules(void) {
   static uint8_t img[4096];
   size_t size = build_image(img);
   int32_t v[32] = {0};
+  uint64_t on;
 
   cyc = 0;
   vector(r, 0x20000, v);
@@ -1095,10 +1115,16 @@ static void test_store_rules(void) {
   /* BIT_B equal to BIT_A: one flip, corrected by the scrubber */
   apb(r, HBD_REG_ECC_INJ, 4u | 4u << 8 | HBD_BIT(HBD_ECC_INJ_ARM) | HBD_BIT(HBD_ECC_INJ_DOUBLE));
   load_now(r, 0x10000, img, size);
+  /* the walk waits at word 0 of LIVE bank 1, so the fault is read after
+     bank 1's words */
   apb(r, HBD_REG_SCRUB_INT, 3);
-  CHECK_EQ(reg_mask(r, HBD_REG_CNT_ECC_CORR), 0);
+  on = cyc;
+  CHECK_EQ(reg_range(r, HBD_REG_CNT_ECC_CORR), 0);
+  CHECK_EQ(reg_mask(r, HBD_REG_CNT_ECC_CORR), 0xFFFFFFFFu);
+  cyc = on + 3 * WORDS;
   CHECK_EQ(reg_range(r, HBD_REG_CNT_ECC_CORR), 1u << 16);
-  CHECK(hbd_ref_scrub_settled(r) > cyc + 2 * 3 * WORDS, "first find not before two passes");
+  CHECK_EQ(reg_mask(r, HBD_REG_CNT_ECC_CORR), 0);
+  CHECK_EQ(hbd_ref_scrub_settled(r), on + 3 * (WORDS + 1) + 64 + 1);
   cyc = hbd_ref_scrub_settled(r) + 2;
   CHECK_EQ(reg_mask(r, HBD_REG_CNT_ECC_CORR), 0xFFFFFFFFu);
   CHECK_EQ(reg_range(r, HBD_REG_CNT_ECC_CORR), 1u << 16 | 1u);
