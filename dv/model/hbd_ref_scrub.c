@@ -114,8 +114,8 @@ static void seg_close(hbd_ref_t *r, sfault_t *f, uint64_t t) {
   }
 }
 
-/* reads reach the fault's word in reads + 1 reads from the segment's start
-   when the walk's place is known, otherwise reads is negative */
+/* With the walk's place known, the fault's word is the read after the first
+   reads ones. reads is negative otherwise. */
 static void seg_open(hbd_ref_t *r, sfault_t *f, uint64_t t, uint32_t extra, int64_t reads) {
   f->seg_on = 1;
   f->seg_int = r->scrub_int;
