@@ -125,6 +125,14 @@ void set_injection(const Case &c, int frames, int tiles) {
   wr(HBD_REG_INJ_TILES, (uint32_t)tiles);
 }
 
+// Reads a register that the model must predict in every bit at this point.
+void rd_exact(uint32_t addr) {
+  uint32_t value = 0, mask = 0;
+  rd(addr);
+  hbd_ref_reg_expect(model(), addr, &value, &mask);
+  check(mask == 0xFFFFFFFFu, "register 0x%03x predicted only under mask 0x%08x", addr, mask);
+}
+
 // CLOSING CHECKS
 void final_registers() {
   static const uint32_t regs[] = {HBD_REG_STATUS,      HBD_REG_IRQ_STATUS, HBD_REG_LOAD_STATUS,
@@ -441,9 +449,10 @@ void test_review_ready_corrupt() {
   load(kImageB, c.ens[1].image);
   wr(HBD_REG_SCRUB_INT, interval);
   wait(sweep);
-  hbd_ref_scrub_sweep(model(), now());
-  rd(HBD_REG_STATUS);
-  rd(HBD_REG_CNT_ECC_CORR);
+  wait_scrub_settled();
+  rd_exact(HBD_REG_STATUS);
+  rd_exact(HBD_REG_IRQ_STATUS);
+  rd_exact(HBD_REG_CNT_ECC_CORR);
   ctrl(HBD_CTRL_SWAP);
   send_frame(frame(1), traffic());
   settle();
@@ -456,11 +465,12 @@ void test_review_ready_corrupt() {
   load(kImageA, c.ens[0].image);
   wr(HBD_REG_SCRUB_INT, interval);
   wait(sweep);
-  hbd_ref_scrub_sweep(model(), now());
-  rd(HBD_REG_STATUS);
+  wait_scrub_settled();
+  rd_exact(HBD_REG_STATUS);
   rd(HBD_REG_LOAD_STATUS);
-  rd(HBD_REG_IRQ_STATUS);
-  rd(HBD_REG_CNT_ECC_UNCORR);
+  rd_exact(HBD_REG_IRQ_STATUS);
+  rd_exact(HBD_REG_CNT_ECC_UNCORR);
+  rd_exact(HBD_REG_MODEL_ID0);
   rd(HBD_REG_CNT_LOADS_ERR);
   ctrl(HBD_CTRL_SWAP);
   send_frame(frame(2), traffic());
@@ -585,7 +595,9 @@ void test_review_inject_error() {
 // SCRUB RATE
 // A single-bit fault in the READY bank, with no traffic and no load, must be
 // found within one pass over both banks at one word every SCRUB_INT cycles.
-// Measured at intervals 1 and 8, each on a fresh fault.
+// Measured at intervals 1 and 8, each on a fresh fault. Every poll is
+// compared with the model. It knows the walk's place before the first read,
+// so the first find must fall in a window of one interval plus 64 cycles.
 void test_review_scrub_rate() {
   const Case &c = load_case(case_name("main256"));
   const uint64_t words = (uint64_t)build.trees * ((2ull << build.depth) - 1);
@@ -607,7 +619,7 @@ void test_review_scrub_rate() {
     uint64_t bound = 2 * words * interval + slack;
     uint64_t found = 0;
     while (!found && now() - start < 4 * bound) {
-      if (rd_raw(HBD_REG_CNT_ECC_CORR) != base) found = last_access_edge();
+      if (rd(HBD_REG_CNT_ECC_CORR) != base) found = last_access_edge();
       wait(16);
     }
     info("FIGURE scrubber at interval %u found the fault %llu cycles after it was enabled, bound %llu",
@@ -615,11 +627,13 @@ void test_review_scrub_rate() {
     check(found && found - start <= bound,
           "scrubber at interval %u: fault found after %llu cycles, one pass of both banks is %llu",
           interval, (unsigned long long)(found ? found - start : 0), (unsigned long long)bound);
-    // The one fault is rewritten once CNT_ECC_CORR has risen, so the pass
-    // is complete for the model.
-    if (found) hbd_ref_scrub_sweep(model(), now());
+    // Compared against the model's range at once, then exactly once its
+    // latest find has passed.
     rd(HBD_REG_CNT_ECC_CORR);
-    rd(HBD_REG_STATUS);
+    wait_scrub_settled();
+    rd_exact(HBD_REG_CNT_ECC_CORR);
+    rd_exact(HBD_REG_IRQ_STATUS);
+    rd_exact(HBD_REG_STATUS);
   }
   wr(HBD_REG_SCRUB_INT, 0);
   finish();
