@@ -180,6 +180,14 @@ void test_review_ready_corrupt();
 void test_review_store_rules();
 void test_review_inject_error();
 void test_review_scrub_rate();
+void test_spec_registers();
+void test_spec_apply();
+void test_spec_persist();
+void test_spec_ring();
+void test_spec_clear_edge();
+void test_spec_pixels();
+void test_spec_inject();
+void test_spec_meet();
 
 }  // namespace tb
 

@@ -12,6 +12,7 @@ using namespace tb;
 
 namespace tb_records {
 void test_records_hold();
+void test_records_release();
 }
 
 namespace {
@@ -1155,6 +1156,15 @@ struct Registrar {
     register_test("review_inject_error", 3000000, test_review_inject_error);
     register_test("review_scrub_rate", 3000000, test_review_scrub_rate);
     register_test("records_hold", 3000000, tb_records::test_records_hold);
+    register_test("records_release", 3000000, tb_records::test_records_release);
+    register_test("spec_registers", 1000000, test_spec_registers);
+    register_test("spec_apply", 2000000, test_spec_apply);
+    register_test("spec_persist", 3000000, test_spec_persist);
+    register_test("spec_ring", 3000000, test_spec_ring);
+    register_test("spec_clear_edge", 1000000, test_spec_clear_edge);
+    register_test("spec_pixels", 3000000, test_spec_pixels);
+    register_test("spec_inject", 3000000, test_spec_inject);
+    register_test("spec_meet", 4000000, test_spec_meet);
   }
 } registrar;
 

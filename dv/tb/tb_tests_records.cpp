@@ -199,7 +199,191 @@ void held_window(const char *name, int hold, const std::vector<FramePtr> &frames
        written.size(), expect_drop);
 }
 
+// HOLD RELEASED IN MID-FRAME
+// Mode 2 frames at the case's geometry, streamed with no idle cycle inside a
+// frame, so a band's records are made a band apart. Holds are engaged and
+// released at a band end plus L plus a margin, after the block and the model
+// have both made that band's records and long before the next band's, so the
+// expected drops do not depend on when inside a band a record is made.
+struct Point {
+  int frame;  // frame of the window
+  int band;   // band whose last beat starts the delay, tiles_y for the frame end
+};
+
+void release_window(const char *name, int hold, const std::vector<FramePtr> &frames, Point engage,
+                    Point release, int tiles_x, int tiles_y, int tile) {
+  drain(400000);
+  wait(200);
+  Counts before = counts();
+  identity(before, name);
+
+  struct Seen {
+    bool open = true;
+    std::set<RecordKey> keys;
+  };
+  auto seen = std::make_shared<Seen>();
+  on_record([seen](const Record &r) {
+    if (seen->open && r.okay)
+      seen->keys.insert({r.w[1], (r.w[0] & 0xFF) == 1 ? (int)(r.w[0] >> 16 & 0x3F) : -1});
+  });
+
+  const uint64_t frame_beats = (uint64_t)frames[0]->w / 4 * (uint64_t)frames[0]->h;
+  const uint64_t band_beats = (uint64_t)frames[0]->w / 4 * (uint64_t)tile;
+  const uint64_t margin = build.latency + 600;
+  auto beat_of = [&](Point p) {
+    uint64_t in_frame = p.band >= tiles_y ? frame_beats : band_beats * (uint64_t)(p.band + 1);
+    return frame_beats * (uint64_t)p.frame + in_frame;
+  };
+  auto phase_of = [&](int frame, int band) {
+    // 0 made before the hold, 1 under it, 2 after the release
+    auto at_or_before = [&](Point p) { return frame < p.frame || (frame == p.frame && band <= p.band); };
+    if (engage.frame >= 0 && at_or_before(engage)) return 0;
+    return at_or_before(release) ? 1 : 2;
+  };
+
+  uint64_t beats0 = beats_transferred();
+  StreamOpts gap;
+  gap.after = 40;
+  std::vector<int> tags;
+  if (engage.frame < 0) write_hold = hold;
+  for (const auto &f : frames) tags.push_back(send_frame(f, gap));
+
+  if (engage.frame >= 0) {
+    uint64_t at = beats0 + beat_of(engage);
+    wait_for([at] { return beats_transferred() >= at; }, 4000000, "the band that engages the hold");
+    wait(margin);
+    Counts open = counts();
+    check(open.inflight == 0, "%s: %u records in flight when the hold is engaged", name, open.inflight);
+    write_hold = hold;
+  }
+  uint64_t at = beats0 + beat_of(release);
+  wait_for([at] { return beats_transferred() >= at; }, 4000000, "the band that releases the hold");
+  wait(margin);
+  Counts held = counts();
+  identity(held, name);
+  rd(HBD_REG_CNT_REC_MADE);
+  rd(HBD_REG_CNT_REC_OVERFLOW);
+  rd(HBD_REG_REC_INFLIGHT);
+  write_hold = 0;
+
+  // Expected outcome in making order: tile records band by band, then the
+  // frame record. Records under the hold fill the buffer, later ones drop.
+  std::vector<RecordKey> made;
+  std::set<RecordKey> expect;
+  int under = 0, dropped = 0, before_release = 0;
+  for (size_t j = 0; j < tags.size(); j++) {
+    uint32_t number = frame_number(tags[j]);
+    for (int band = 0; band <= tiles_y; band++) {
+      int count = band < tiles_y ? tiles_x : 1;
+      int phase = phase_of((int)j, band);
+      for (int i = 0; i < count; i++) {
+        RecordKey k{number, band < tiles_y ? band * tiles_x + i : -1};
+        made.push_back(k);
+        if (phase < 2) before_release++;
+        if (phase == 1 && under++ >= kBuffer) {
+          dropped++;
+          continue;
+        }
+        expect.insert(k);
+      }
+    }
+  }
+  check(held.made - before.made == (uint32_t)before_release,
+        "%s: %u records made before the release, expected %d", name, held.made - before.made,
+        before_release);
+  check(held.overflow - before.overflow == (uint32_t)dropped,
+        "%s: %u records dropped before the release, expected %d", name,
+        held.overflow - before.overflow, dropped);
+  int buffered = under < kBuffer ? under : kBuffer;
+  check(held.inflight == (uint32_t)buffered, "%s: REC_INFLIGHT %u at the release, expected %d", name,
+        held.inflight, buffered);
+
+  wait_stream();
+  wait(build.latency + 800);
+  drain(400000);
+  wait(200);
+  seen->open = false;
+  Counts after = counts();
+  identity(after, name);
+  rd(HBD_REG_CNT_REC_MADE);
+  rd(HBD_REG_CNT_REC_WRITTEN);
+  rd(HBD_REG_CNT_REC_OVERFLOW);
+  rd(HBD_REG_RING_WR);
+  check(after.made - before.made == made.size(), "%s: %u records made in all, expected %zu", name,
+        after.made - before.made, made.size());
+  check(after.overflow - before.overflow == (uint32_t)dropped,
+        "%s: overflow count rose by %u in all, expected %d", name, after.overflow - before.overflow,
+        dropped);
+  check(after.written - before.written == expect.size(), "%s: %u records written, expected %zu", name,
+        after.written - before.written, expect.size());
+  check(seen->keys == expect, "%s: the records written are not the expected %zu", name, expect.size());
+  for (const auto &k : made) {
+    bool kept = expect.count(k) != 0;
+    if (kept != (seen->keys.count(k) != 0))
+      info("%s: frame %u %s %d %s", name, k.first, k.second < 0 ? "frame record" : "tile", k.second,
+           kept ? "missing" : "written although it should have been dropped");
+  }
+  info("%s: %zu records made, %zu written, %d dropped as overflow", name, made.size(),
+       seen->keys.size(), dropped);
+}
+
 }  // namespace
+
+void hold_write(int channels) { write_hold = channels; }
+
+// RELEASE IN MID-FRAME
+// Three windows at the case's grid in mode 2: every channel held from before
+// a frame and released between its third and last band, WREADY held across
+// two frames and released inside the second, and BVALID held from the end of
+// a frame's first band until between that frame's record and the next
+// frame's first band.
+void test_records_release() {
+  const Case &c = load_case(case_name("main256"));
+  const Ensemble &e = c.ens[0];
+  const int tiles_x = (int)c.set.at("tiles_x");
+  const int tiles_y = (int)c.set.at("tiles_y");
+  const int tile = 1 << c.set.at("tile_log2");
+  rd(HBD_REG_BUILD1);
+  wr(HBD_REG_IRQ_ENABLE, HBD_BIT(HBD_IRQ_W) - 1u);
+  ring_setup(kRing, kRingSlots);
+  ring_reader(300);
+  mem_put(kImage, e.image);
+  wr(HBD_REG_MODEL_ADDR, kImage);
+  wr(HBD_REG_MODEL_LEN, (uint32_t)e.image.size());
+  ctrl(HBD_CTRL_LOAD);
+  wait_load();
+  onnx_register(e);
+
+  Geometry grid{c.width, c.height, (int)c.set.at("tile_log2"), tiles_x, tiles_y};
+  write_set(c, e, grid, 2, false);
+  wr(HBD_REG_CTRL, HBD_BIT(HBD_CTRL_APPLY) | HBD_BIT(HBD_CTRL_SWAP) | HBD_BIT(HBD_CTRL_HIST_CLR));
+  send_frame(c.frames[0], StreamOpts());
+  wait_stream();
+  wait(build.latency + 300);
+
+  release_window("all channels, released before the last band", kHoldAw | kHoldW | kHoldB,
+                 {c.frames[1]}, Point{-1, 0}, Point{0, tiles_y - 2}, tiles_x, tiles_y, tile);
+  release_window("WREADY, released inside the second frame", kHoldW, {c.frames[2], c.frames[3]},
+                 Point{-1, 0}, Point{1, tiles_y / 2 - 1}, tiles_x, tiles_y, tile);
+  release_window("BVALID, engaged and released across a frame end", kHoldB,
+                 {c.frames[4], c.frames[5]}, Point{0, 0}, Point{0, tiles_y}, tiles_x, tiles_y, tile);
+
+  Counts before = counts();
+  send_frame(c.frames[6], StreamOpts());
+  wait_stream();
+  wait(build.latency + 300);
+  drain(400000);
+  ring_reader_stop();
+  wait(400);
+  Counts after = counts();
+  identity(after, "after the windows");
+  check(after.overflow == before.overflow, "%u records dropped with the write channel free",
+        after.overflow - before.overflow);
+  for (uint32_t a = HBD_REG_CNT_ACCEPTED; a <= HBD_REG_CNT_DECIDED; a += 4) rd(a);
+  rd(HBD_REG_IRQ_STATUS);
+  rd(HBD_REG_RING_WR);
+  rd(HBD_REG_REC_INFLIGHT);
+}
 
 // RECORD BUFFER OVERFLOW
 // One held window per record mode, each holding another write channel.
