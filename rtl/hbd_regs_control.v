@@ -429,6 +429,19 @@ module hbd_regs_control #(
   wire [CNT_INC_W-1:0] ecc_uncorr_inc = {1'b0, sc_ecc_uncorr_cnt} + {{(CNT_INC_W - 1) {1'b0}},
                                                                         ev_ecc_uncorr_scrub};
 
+  // A frame dropped for injection is known one cycle before the other events
+  // of its tuser beat. Its count is held for that cycle, so that every event
+  // of one beat reaches the counters at the same edge.
+  reg inj_drop_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inj_drop_q <= 1'b0;
+    end else begin
+      inj_drop_q <= ev_inj_drop;
+    end
+  end
+
   always @(*) begin
     cnt_inc = {(CNT_COUNT * CNT_INC_W) {1'b0}};
     cnt_inc[CI_ACCEPTED*CNT_INC_W] = ev_accept;
@@ -436,7 +449,7 @@ module hbd_regs_control #(
     cnt_inc[CI_LONG*CNT_INC_W] = ev_long;
     cnt_inc[CI_MISSING*CNT_INC_W] = ev_missing;
     cnt_inc[CI_STRAY*CNT_INC_W] = ev_stray;
-    cnt_inc[CI_INJ_DROP*CNT_INC_W] = ev_inj_drop;
+    cnt_inc[CI_INJ_DROP*CNT_INC_W] = inj_drop_q;
     cnt_inc[CI_APPLY_REF*CNT_INC_W] = apply_bad;
     cnt_inc[CI_TRIGGERS*CNT_INC_W] = ev_trigger;
     cnt_inc[CI_REC_MADE*CNT_INC_W] = ev_rec_made;

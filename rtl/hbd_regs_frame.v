@@ -202,7 +202,7 @@ module hbd_regs_frame #(
   wire apply_now = apply_take & ~apply_dirty_q;
   wire apply_commit = apply_now | apply_late_q;
   wire apply_ok = apply_commit & chk_ok_q;
-  wire apply_bad = apply_commit & ~chk_ok_q;
+  wire apply_late_bad = apply_late_q & ~chk_ok_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -418,6 +418,22 @@ module hbd_regs_frame #(
   assign reg_apply_geom = ctx_geom_s2;
 
   assign apply_pend     = apply_pend_q;
+
+  // APPLY REFUSAL
+  // A refusal is held one cycle so that it reaches the counter and
+  // IRQ_STATUS at the same edge as the other events of the tuser beat. A late
+  // apply is already one cycle behind and goes straight through.
+  reg apply_now_bad_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apply_now_bad_q <= 1'b0;
+    end else begin
+      apply_now_bad_q <= apply_now & ~chk_ok_q;
+    end
+  end
+
+  assign apply_bad = apply_now_bad_q | apply_late_bad;
 
   // READ DECODE
   always @(*) begin

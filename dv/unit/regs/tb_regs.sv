@@ -1023,6 +1023,7 @@ module tb_regs #(
       if (idx_of[e] < 0) continue;
       n = $urandom_range(5, 1);
       repeat (n) pulse_events(EVENTS'(1) << e);
+      idle(1);
       counter(idx_of[e], got);
       check(got == n, $sformatf("counter %0d counts event %0d: %0d of %0d", idx_of[e], e, got, n));
     end
@@ -1042,6 +1043,28 @@ module tb_regs #(
     check(got == 32'(LANES + 1 + 5), $sformatf("CNT_ECC_CORR adds lanes and scrub: %0d", got));
     counter(13, got);
     check(got == 32'd4, $sformatf("CNT_ECC_UNCORR adds lanes and scrub: %0d", got));
+    // a dropped frame is flagged a cycle before the other events of its
+    // beat and is counted a cycle later, at their edge
+    fork
+      wr(HBD_REG_CTRL, 32'(1 << HBD_CTRL_CNT_CLR));
+      pulse_events(EVENTS'(1) << EV_INJ_DROP);
+    join
+    counter(5, got);
+    check(got == 32'd1, $sformatf("drop a cycle before the clear edge counts: %0d", got));
+    fork
+      wr(HBD_REG_CTRL, 32'(1 << HBD_CTRL_CNT_CLR));
+      begin
+        idle(1);
+        pulse_events(EVENTS'(1) << EV_INJ_DROP);
+      end
+    join
+    idle(1);
+    counter(5, got);
+    check(got == 32'd1, $sformatf("drop in the clear cycle counts after it: %0d", got));
+    pulse_events(EVENTS'(1) << EV_INJ_DROP);
+    wr(HBD_REG_CTRL, 32'(1 << HBD_CTRL_CNT_CLR));
+    counter(5, got);
+    check(got == 32'd0, $sformatf("drop two cycles before the clear edge is cleared: %0d", got));
     // an event in the clear cycle reads 1, and CNT_REC_MADE takes REC_INFLIGHT
     pulse_events(EVENTS'(1) << EV_STRAY);
     rec_inflight = 5'd6;
