@@ -1011,7 +1011,8 @@ increments it and the frame takes the new value, so the first frame is 1.
 Interrupts
 ~~~~~~~~~~
 
-``irq_o`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set.
+``irq_o`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. A bit
+is set at the count edge of its event (see `Count edges`_).
 
 ===  ===========  ==================================================
 bit  name         set when
@@ -1038,10 +1039,11 @@ Counters
 ~~~~~~~~
 
 Counters are 32 bits, wrap at 2^32 and are cleared together by
-``CTRL.CNT_CLR``, which also clears ``STATUS.TRIG_LATE``. An event in the same
-cycle as the clear is counted, so the counter reads 1 (and a late decision
-leaves ``STATUS.TRIG_LATE`` set). The clear loads ``CNT_REC_MADE`` with
-``REC_INFLIGHT`` so the record identity holds across it.
+``CTRL.CNT_CLR``, which also clears ``STATUS.TRIG_LATE``. An event is
+counted at its count edge (see `Count edges`_). An event counted at the edge
+of the clear or later is added to the cleared value, so the counter reads 1
+(and a late decision leaves ``STATUS.TRIG_LATE`` set). The clear loads
+``CNT_REC_MADE`` with ``REC_INFLIGHT`` so the record identity holds across it.
 
 ======  ==================  ============================================
 offset  name                counts
@@ -1066,6 +1068,45 @@ offset  name                counts
 0x244   CNT_DECIDED         decided frames, pixel and injected
 0x24C   CNT_TRIG_LATE       pixel frames whose decision missed its trigger time
 ======  ==================  ============================================
+
+Count edges
+~~~~~~~~~~~
+
+Every event is counted, and sets its ``IRQ_STATUS`` bit, at one rising edge,
+which we call its count edge. A ``CTRL.CNT_CLR`` or a W1C write of
+``IRQ_STATUS`` that completes at edge a acts on the events whose count edge
+is before a. An event whose count edge is a or later is counted after the
+clear and keeps its bit set. The count edge follows the port transfer that
+causes the event by a fixed number of edges:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause
+     - events
+     - count edge
+   * - pixel beat transferred at edge e
+     - ``CNT_ACCEPTED``, ``CNT_SHORT``, ``CNT_LONG``, ``CNT_MISSING``,
+       ``CNT_STRAY``, ``CNT_INJ_DROP`` and ``IRQ_DISCARD``, and at the start
+       of a pixel frame ``CNT_APPLY_REF``, ``IRQ_APPLY_ERR`` and ``IRQ_SWAP``
+     - e + 2
+   * - trigger time e0 + L of a pixel frame
+     - ``CNT_TRIGGERS`` and ``IRQ_TRIGGER`` when ``trigger_o`` is set by edge
+       e0 + L, or ``CNT_TRIG_LATE``, ``IRQ_TRIG_LATE`` and
+       ``STATUS.TRIG_LATE`` when the frame is undecided then
+     - e0 + L + 1
+
+A clear at edge e + 2 or earlier therefore leaves the events of the beat at
+edge e counted, and a clear at e + 3 or later removes them. This holds for
+an apply that a shadow write at the edge of the ``tuser`` beat delays by a
+cycle. The trigger count comes at the first edge at which ``trigger_o`` is
+sampled high.
+
+Decisions, records, loads, ECC finds, injection events and lost banks are
+made inside the block, and no port fixes their count edge. A clear or W1C
+near one of them can act before or after it. Software that needs exact
+counts of these events clears and reads the counters while no frame is being
+scored and no load, injection or record write is in progress.
 
 Requests that meet
 ------------------
@@ -1100,9 +1141,9 @@ below means that edge is also the one that transfers the named beat.
    * - ``RING_RD`` write and a record being made
      - The recorder uses the value before the write for a record made in the cycle of the write edge, so such a record can be dropped as overflow although the write frees a slot.
    * - W1C clear and the same status bit being set
-     - The bit stays set, so the new event is not lost.
+     - A W1C that completes at or before the count edge of the event leaves the bit set, so the new event is not lost. For a pixel beat that is up to two edges after the beat (see `Count edges`_).
    * - ``CTRL.CNT_CLR`` and a counted event
-     - The counter reads 1 after the clear.
+     - A clear that completes at or before the count edge of the event leaves it counted, so the counter reads 1. For a pixel beat that is up to two edges after the beat.
    * - Scrub access and a loader write
      - They never meet on a bank, because the scrubber only visits banks that are READY, LIVE or RETIRING and the loader only writes a LOADING bank. A scrub rewrite whose bank starts loading before it is made, or in the same cycle, is dropped and not counted. On the shared memory port a tree evaluation goes first, then the loader, then a scrub rewrite, then a scrub read.
    * - Uncorrectable word found in a READY bank and a swap

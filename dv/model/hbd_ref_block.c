@@ -42,6 +42,42 @@ void ref_irq(hbd_ref_t *r, int bit) { r->irq_status |= 1u << bit; }
 
 void ref_count(hbd_ref_t *r, int counter) { r->cnt[counter]++; }
 
+/* An event counted at a later edge. A clear or W1C at that edge or earlier
+   leaves it, so it is held until the model passes its edge. */
+void ref_event(hbd_ref_t *r, uint64_t edge, int counter, int bit) {
+  event_t *e;
+
+  if (r->events == MAX_EVENTS) {
+    ref_warn(r, "more than %d events waiting for their count edge", MAX_EVENTS);
+    return;
+  }
+  e = &r->event[r->events++];
+  e->edge = edge;
+  e->counter = counter;
+  e->bit = bit;
+}
+
+/* Events whose count edge is before the given edge */
+static void events_due(hbd_ref_t *r, uint64_t cycle) {
+  int kept = 0;
+
+  for (int i = 0; i < r->events; i++) {
+    const event_t *e = &r->event[i];
+
+    if (e->edge >= cycle) {
+      r->event[kept++] = *e;
+      continue;
+    }
+    if (e->counter >= 0) ref_count(r, e->counter);
+    if (e->bit >= 0) ref_irq(r, e->bit);
+  }
+  r->events = kept;
+}
+
+static void beat_event(hbd_ref_t *r, uint64_t cycle, int counter, int bit) {
+  ref_event(r, cycle + BEAT_EVENT_EDGES, counter, bit);
+}
+
 /* SYSTEM MEMORY */
 static struct page *page_find(const hbd_ref_t *r, uint32_t number) {
   struct page *p = r->page[number % BUCKETS];
@@ -429,9 +465,11 @@ static void start_of_frame(hbd_ref_t *r, uint64_t cycle, int injected, ctx_t *c)
         r->hist_pend = 1;
         r->hist_new = 1;
       }
-    } else {
+    } else if (injected) {
       ref_count(r, K_APPLY_REF);
       ref_irq(r, HBD_IRQ_APPLY_ERR);
+    } else {
+      beat_event(r, cycle, K_APPLY_REF, HBD_IRQ_APPLY_ERR);
     }
   }
 
@@ -442,7 +480,10 @@ static void start_of_frame(hbd_ref_t *r, uint64_t cycle, int injected, ctx_t *c)
         if (r->bank[o].state == BANK_LIVE_S) r->bank[o].state = BANK_RETIRING_S;
       r->bank[b].state = BANK_LIVE_S;
       r->swap_pend = 0;
-      ref_irq(r, HBD_IRQ_SWAP);
+      if (injected)
+        ref_irq(r, HBD_IRQ_SWAP);
+      else
+        beat_event(r, cycle, -1, HBD_IRQ_SWAP);
       break;
     }
     retire_check(r);
@@ -591,8 +632,7 @@ static void frame_discard(hbd_ref_t *r, int counter, uint64_t cycle) {
     for (int col = 0; col < r->fctx.tiles_x && segment_end(r, col) < r->beat; col++)
       tile_done(r, band * r->fctx.tiles_x + col, cycle + r->latency);
 
-  ref_count(r, counter);
-  ref_irq(r, HBD_IRQ_DISCARD);
+  beat_event(r, cycle, counter, HBD_IRQ_DISCARD);
   if (r->scored == 0) {
     r->carry_hist |= r->fctx.hist_reset;
     r->carry_clr |= r->fctx.clr_persist;
@@ -606,7 +646,7 @@ static void frame_discard(hbd_ref_t *r, int counter, uint64_t cycle) {
 static void frame_accept(hbd_ref_t *r, uint64_t cycle) {
   ctx_t *c = &r->fctx;
 
-  ref_count(r, K_ACCEPTED);
+  beat_event(r, cycle, K_ACCEPTED, -1);
   ref_decide(r, c, r->tile, cycle);
   if (c->hist_reset) {
     memset(r->hist, 0, sizeof(r->hist));
@@ -695,7 +735,7 @@ void hbd_ref_beat(hbd_ref_t *r, uint64_t cycle, uint64_t tdata, int tuser, int t
     if (r->ing == ING_OPEN) frame_discard(r, K_MISSING, cycle);
     if (r->inj != INJ_IDLE) {
       r->frame_num++;
-      ref_count(r, K_INJ_DROP);
+      beat_event(r, cycle, K_INJ_DROP, -1);
       r->ing = ING_DROP;
       r->inj_drops++;
       if (r->inj_id) ref_mask_inj_frames(r, r->inj_id);
@@ -708,7 +748,7 @@ void hbd_ref_beat(hbd_ref_t *r, uint64_t cycle, uint64_t tdata, int tuser, int t
     return;
   } else if (r->ing == ING_IDLE) {
     /* this includes beats before the first tuser after reset */
-    ref_count(r, K_STRAY);
+    beat_event(r, cycle, K_STRAY, -1);
     return;
   }
   resolve_load_cmd(r, cycle, 1);
@@ -756,6 +796,7 @@ uint64_t hbd_ref_frame(hbd_ref_t *r, uint64_t c0, const uint16_t *pix, int w, in
 
 void hbd_ref_advance(hbd_ref_t *r, uint64_t cycle) {
   if (cycle > r->now) r->now = cycle;
+  events_due(r, cycle);
   resolve_load_cmd(r, cycle, 0);
   ref_flush_records(r, cycle);
 }

@@ -187,8 +187,7 @@ void ref_decide(hbd_ref_t *r, const ctx_t *c, tile_t *tiles, uint64_t e0) {
   ref_count(r, K_DECIDED);
   ref_irq(r, HBD_IRQ_DECISION);
   if (d.trigger && !c->injected) {
-    ref_count(r, K_TRIGGERS);
-    ref_irq(r, HBD_IRQ_TRIGGER);
+    ref_event(r, e0 + r->latency + 1, K_TRIGGERS, HBD_IRQ_TRIGGER);
     push_trigger(r, e0 + r->latency, (uint32_t)c->twidth);
   }
   push_decision(r, &d, c->inj_id);

@@ -26,6 +26,17 @@ enum {
 
 #define MAX_FAULTS 16
 
+/* Edges from a pixel beat's transfer to its counters and IRQ_STATUS */
+#define BEAT_EVENT_EDGES 2
+#define MAX_EVENTS 64
+
+/* Counter increment and status bit waiting for their count edge */
+typedef struct {
+  uint64_t edge;
+  int counter;         /* -1 for none */
+  int bit;             /* -1 for none */
+} event_t;
+
 enum { BANK_EMPTY_S, BANK_LOADING_S, BANK_READY_S, BANK_LIVE_S, BANK_RETIRING_S };
 
 typedef struct {
@@ -114,6 +125,8 @@ struct hbd_ref {
   uint32_t cnt[K_COUNTERS];
   uint32_t cnt_mask[K_COUNTERS];
   int apply_pend, swap_pend, hist_pend;
+  event_t event[MAX_EVENTS];
+  int events;
   int hist_new;        /* history reset requested after the open frame's start */
 
   /* timestamp: the counter holds ts_base in the cycle after edge ts_edge */
@@ -185,6 +198,7 @@ int ref_mem_err(const hbd_ref_t *r, uint32_t addr, uint32_t len);
 void ref_release_bank(hbd_ref_t *r, const ctx_t *c);
 void ref_irq(hbd_ref_t *r, int bit);
 void ref_count(hbd_ref_t *r, int counter);
+void ref_event(hbd_ref_t *r, uint64_t edge, int counter, int bit);
 
 /* hbd_ref_decide.c */
 void ref_score_tile(hbd_ref_t *r, const ctx_t *c, tile_t *t, int tile_index);

@@ -343,9 +343,10 @@ static void apb(hbd_ref_t *r, uint32_t addr, uint32_t data) {
   CHECK_EQ(hbd_ref_apb_write(r, cyc, addr, data, 0xF), 0);
 }
 
+/* Events of a pixel beat reach the registers two edges after it */
 static uint32_t reg(hbd_ref_t *r, uint32_t addr) {
   uint32_t v, m;
-  hbd_ref_advance(r, cyc + 1);
+  hbd_ref_advance(r, cyc + 3);
   hbd_ref_reg_expect(r, addr, &v, &m);
   return v;
 }
@@ -1066,6 +1067,34 @@ static void test_store_rules(void) {
   hbd_ref_free(r);
 }
 
+/* COUNT EDGES */
+/* A beat's events are counted two edges after it, and a clear or W1C at
+   that edge leaves them counted. */
+static void test_count_edges(void) {
+  hbd_ref_t *r = hbd_ref_new(16, 512, 4, TREES, DEPTH);
+
+  for (int offset = 1; offset <= 3; offset++) {
+    uint64_t e = cyc += 10;
+
+    hbd_ref_beat(r, e, 0, 0, 0);
+    CHECK_EQ(hbd_ref_apb_write(r, e + (uint64_t)offset, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_CNT_CLR), 0xF), 0);
+    cyc = e + (uint64_t)offset;
+    CHECK_EQ(reg(r, HBD_REG_CNT_STRAY), offset < 3 ? 1 : 0);
+  }
+
+  for (int offset = 1; offset <= 3; offset++) {
+    uint64_t e = cyc += 10;
+
+    hbd_ref_beat(r, e, 0, 1, 1);
+    CHECK_EQ(hbd_ref_apb_write(r, e + (uint64_t)offset, HBD_REG_IRQ_STATUS, HBD_BIT(HBD_IRQ_DISCARD), 0xF), 0);
+    cyc = e + (uint64_t)offset;
+    CHECK_EQ(reg(r, HBD_REG_IRQ_STATUS) >> HBD_IRQ_DISCARD & 1, offset < 3 ? 1 : 0);
+  }
+  CHECK_EQ(reg(r, HBD_REG_CNT_SHORT), 3);
+  CHECK_EQ(hbd_ref_warnings(r), 0);
+  hbd_ref_free(r);
+}
+
 int main(void) {
   test_moments();
   test_features();
@@ -1076,6 +1105,7 @@ int main(void) {
   test_rules();
   test_load_order();
   test_store_rules();
+  test_count_edges();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
