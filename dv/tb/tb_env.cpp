@@ -120,6 +120,8 @@ struct ApbOp {
   int sync_line = 0;
   int sync_beat = 0;
   int sync_offset = 0;
+  bool armed = false;       // sync beat released
+  uint64_t start_edge = 0;  // edge at which the access may begin
   bool started = false;
   bool done = false;
   bool aborted = false;
@@ -368,19 +370,22 @@ void apb_drive(uint64_t n, svBit *psel, svBit *penable, svBit *pwrite, int *padd
   if (apb_state == APB_IDLE && !apb_queue.empty() && n >= hold_until) {
     ApbPtr op = apb_queue.front();
     bool go = true;
-    if (op->sync) {
-      go = axis_at(op->sync_tag, op->sync_line, op->sync_beat);
-      if (go) axis_release = n + 1 - (uint64_t)op->sync_offset;
+    // Past one edge after the beat, the beat goes at once and the access
+    // start waits for it.
+    if (op->sync && !op->armed && axis_at(op->sync_tag, op->sync_line, op->sync_beat)) {
+      int lead = op->sync_offset > 1 ? op->sync_offset - 1 : 0;
+      axis_release = n + 1 - (uint64_t)(op->sync_offset - lead);
+      op->armed = true;
+      op->start_edge = n + (uint64_t)lead;
+      check(!sync_running || !sync_running->done || sync_running->aborted,
+            "write to 0x%03x landed but its beat was never transferred", sync_running ? sync_running->addr : 0);
+      sync_running = op;
+      sync_beat_edge = 0;
     }
+    if (op->sync) go = op->armed && n >= op->start_edge;
     if (go) {
       apb_queue.pop_front();
       op->started = true;
-      if (op->sync) {
-        check(!sync_running || !sync_running->done || sync_running->aborted,
-              "write to 0x%03x landed but its beat was never transferred", sync_running ? sync_running->addr : 0);
-        sync_running = op;
-        sync_beat_edge = 0;
-      }
       apb_cur = op;
       apb_state = APB_SETUP;
     }
@@ -421,7 +426,6 @@ bool wr(uint32_t addr, uint32_t data, uint32_t strb) {
 
 bool wr_at(uint32_t addr, uint32_t data, int tag, int line, int beat, int offset) {
   auto op = std::make_shared<ApbOp>();
-  if (offset > 1) offset = 1;
   op->write = true;
   op->addr = addr;
   op->data = data;
@@ -501,7 +505,7 @@ bool axis_sync_hold(const AxisItem &it, uint64_t n) {
   bool at = it.kind == ITEM_BEATS ? (int)it.index == op->sync_beat
                                   : it.line == op->sync_line && it.beat == op->sync_beat;
   if (!at) return false;
-  return !op->started || n < axis_release;
+  return !op->armed || n < axis_release;
 }
 
 void axis_drive(uint64_t n, svBit *tvalid, long long *tdata, svBit *tuser, svBit *tlast) {
@@ -522,7 +526,7 @@ void axis_drive(uint64_t n, svBit *tvalid, long long *tdata, svBit *tuser, svBit
       continue;
     }
     if (axis_sync_hold(*it, n)) break;
-    bool released = apb_cur && apb_cur->sync && apb_cur->sync_tag == it->tag;
+    bool released = sync_running && !sync_running->done && sync_running->sync_tag == it->tag;
     if (!released && it->opt.p_idle > 0.0 && rand_unit() < it->opt.p_idle) break;
     axis_valid = true;
     axis_beat = b;

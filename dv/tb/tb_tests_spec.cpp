@@ -633,52 +633,159 @@ void test_spec_ring() {
 }
 
 // CLEARS AGAINST EVENTS ON NEARBY EDGES
-// CTRL.CNT_CLR landing on the edge of the second of three stray beats, so
-// the first is cleared and the other two counted. Then a clear one edge
-// after a short-line discard, which must clear it, and one on the edge of
-// the discarding beat, which must leave it counted. The same two timings
-// for a W1C of IRQ_DISCARD.
+// The events of a pixel beat are counted two edges after it, and a clear or
+// W1C at that edge leaves them counted. Three stray beats with a clear at
+// the second one's count edge leave two counted. Each other event is met by
+// a clear from one edge before its count edge to one edge after it, and the
+// short line and its DISCARD bit also from the edge of the beat itself. The
+// trigger count is met the same way around e0 + L + 1.
 void test_spec_clear_edge() {
   const Case &c = load_case(case_name("main256"));
   const Ensemble &e = c.ens[0];
+  const int count_edge = 2;
+  const uint32_t clear = HBD_BIT(HBD_CTRL_CNT_CLR);
+  auto kept = [count_edge](int edges) { return edges <= count_edge ? 1u : 0u; };
+  auto after_stream = [] {
+    wait_stream();
+    wait(8);
+  };
   bring_up();
   load(kImageA, e.image);
-  write_set(case_set(c, &e));
+  const Set good = case_set(c, &e);
+  write_set(good);
   wr(HBD_REG_CTRL, HBD_BIT(HBD_CTRL_APPLY) | HBD_BIT(HBD_CTRL_SWAP) | HBD_BIT(HBD_CTRL_HIST_CLR));
   send_frame(c.frames[0], back_to_back(1500));
 
+  // stray beats
   std::vector<Beat> stray(3);
   int tag = send_beats(stray, back_to_back(50));
-  wr_at(HBD_REG_CTRL, HBD_BIT(HBD_CTRL_CNT_CLR), tag, 0, 1, 0);
-  wait_stream();
-  wait(8);
+  wr_at(HBD_REG_CTRL, clear, tag, 0, 1, count_edge);
+  after_stream();
   uint32_t strays = rd(HBD_REG_CNT_STRAY);
-  check(strays == 2, "CNT_STRAY %u after a clear on the second of three stray beats, 2 expected", strays);
+  check(strays == 2, "CNT_STRAY %u after a clear at the count edge of the second of three stray beats, 2 expected",
+        strays);
 
+  // short line
   Beat pulse;
   pulse.user = true;
   pulse.last = true;
-  for (int offset : {1, 0}) {
+  for (int edges = 0; edges <= count_edge + 1; edges++) {
     tag = send_beats({pulse}, back_to_back(50));
-    wr_at(HBD_REG_CTRL, HBD_BIT(HBD_CTRL_CNT_CLR), tag, 0, 0, offset);
-    wait_stream();
-    wait(8);
+    wr_at(HBD_REG_CTRL, clear, tag, 0, 0, edges);
+    after_stream();
     uint32_t shorts = rd(HBD_REG_CNT_SHORT);
-    check(shorts == (offset ? 0u : 1u), "CNT_SHORT %u after a clear %d edges after a short-line discard, %u expected",
-          shorts, offset, offset ? 0u : 1u);
+    check(shorts == kept(edges), "CNT_SHORT %u after a clear %d edges after a short-line discard, %u expected",
+          shorts, edges, kept(edges));
   }
 
-  // W1C on the edge that sets IRQ_DISCARD keeps it, one edge later clears it
-  wr(HBD_REG_IRQ_STATUS, HBD_BIT(HBD_IRQ_DISCARD));
-  for (int offset : {0, 1}) {
+  // W1C of DISCARD
+  for (int edges = 0; edges <= count_edge + 1; edges++) {
+    wr(HBD_REG_IRQ_STATUS, HBD_BIT(HBD_IRQ_DISCARD));
     tag = send_beats({pulse}, back_to_back(50));
-    wr_at(HBD_REG_IRQ_STATUS, HBD_BIT(HBD_IRQ_DISCARD), tag, 0, 0, offset);
-    wait_stream();
-    wait(4);
+    wr_at(HBD_REG_IRQ_STATUS, HBD_BIT(HBD_IRQ_DISCARD), tag, 0, 0, edges);
+    after_stream();
     uint32_t irq = rd(HBD_REG_IRQ_STATUS);
-    check(((irq >> HBD_IRQ_DISCARD) & 1) == (offset ? 0u : 1u),
-          "IRQ_STATUS 0x%04x after a W1C of DISCARD %d edges after the discarding beat", irq, offset);
+    check(((irq >> HBD_IRQ_DISCARD) & 1) == kept(edges),
+          "IRQ_STATUS 0x%04x after a W1C of DISCARD %d edges after the discarding beat", irq, edges);
   }
+
+  // long line, on beat W/4 - 1 of line 0
+  const FramePtr &f = c.frames[1];
+  for (int edges = count_edge - 1; edges <= count_edge + 1; edges++) {
+    StreamOpts o = back_to_back(50);
+    o.lines = 1;
+    o.long_line = 0;
+    tag = send_frame(f, o);
+    wr_at(HBD_REG_CTRL, clear, tag, 0, f->w / 4 - 1, edges);
+    after_stream();
+    uint32_t longs = rd(HBD_REG_CNT_LONG);
+    check(longs == kept(edges), "CNT_LONG %u after a clear %d edges after a long-line discard, %u expected",
+          longs, edges, kept(edges));
+  }
+
+  // missing line, by a tuser beat after two lines, which is also a short line
+  for (int edges = count_edge - 1; edges <= count_edge + 1; edges++) {
+    StreamOpts o = back_to_back(0);
+    o.lines = 2;
+    send_frame(f, o);
+    tag = send_beats({pulse}, back_to_back(50));
+    wr_at(HBD_REG_CTRL, clear, tag, 0, 0, edges);
+    after_stream();
+    uint32_t missing = rd(HBD_REG_CNT_MISSING);
+    uint32_t shorts = rd(HBD_REG_CNT_SHORT);
+    check(missing == kept(edges) && shorts == kept(edges),
+          "CNT_MISSING %u and CNT_SHORT %u after a clear %d edges after the tuser beat, %u expected", missing,
+          shorts, edges, kept(edges));
+  }
+
+  // refused apply, TILES_X above 8
+  uint32_t tiles_x = 0;
+  for (const auto &r : good)
+    if (r.first == HBD_REG_TILES_X) tiles_x = r.second;
+  wr(HBD_REG_TILES_X, 9);
+  for (int edges = count_edge - 1; edges <= count_edge + 1; edges++) {
+    ctrl(HBD_CTRL_APPLY);
+    tag = send_beats({pulse}, back_to_back(50));
+    wr_at(HBD_REG_CTRL, clear, tag, 0, 0, edges);
+    after_stream();
+    uint32_t refused = rd(HBD_REG_CNT_APPLY_REF);
+    check(refused == kept(edges), "CNT_APPLY_REF %u after a clear %d edges after the tuser beat, %u expected",
+          refused, edges, kept(edges));
+  }
+
+  // The same with the shadow written at the tuser edge, which delays the
+  // apply by a cycle. APB allows no write on the edge after it.
+  for (int edges = count_edge; edges <= count_edge + 1; edges++) {
+    ctrl(HBD_CTRL_APPLY);
+    tag = send_beats({pulse, Beat()}, back_to_back(50));
+    wr_at(HBD_REG_TILES_X, 9, tag, 0, 0, 0);
+    wr_at(HBD_REG_CTRL, clear, tag, 0, 1, edges - 1);
+    after_stream();
+    uint32_t refused = rd(HBD_REG_CNT_APPLY_REF);
+    check(refused == kept(edges),
+          "CNT_APPLY_REF %u after a clear %d edges after a tuser beat that met a shadow write, %u expected", refused,
+          edges, kept(edges));
+  }
+  wr(HBD_REG_TILES_X, tiles_x);
+
+  // accepted frames
+  for (int edges = count_edge - 1; edges <= count_edge + 1; edges++) {
+    const FramePtr &frame = c.frames[(size_t)(1 + edges) % c.frames.size()];
+    tag = send_frame(frame, back_to_back(50));
+    wr_at(HBD_REG_CTRL, clear, tag, frame->h - 1, frame->w / 4 - 1, edges);
+    after_stream();
+    uint32_t accepted = rd(HBD_REG_CNT_ACCEPTED);
+    check(accepted == kept(edges), "CNT_ACCEPTED %u after a clear %d edges after the last beat, %u expected",
+          accepted, edges, kept(edges));
+  }
+
+  // The specification leaves the edge of a decision open, so the clears
+  // above can meet it either way. One more clear after they settle brings
+  // CNT_DECIDED back in line with the model.
+  settle();
+  ctrl(HBD_CTRL_CNT_CLR);
+
+  // Triggers, counted one edge after the trigger time e0 + L. Every frame
+  // hits, and every record is dropped so that no write response meets a
+  // clear.
+  drain(200000);
+  ring_setup(kRing, 0);
+  write_set(with(good, join(thresholds(kAlwaysHit), {{HBD_REG_RECORD_MODE, 0}})));
+  ctrl(HBD_CTRL_APPLY);
+  for (int edges = -1; edges <= 1; edges++) {
+    const FramePtr &frame = c.frames[(size_t)(2 + edges) % c.frames.size()];
+    tag = send_frame(frame, back_to_back(50));
+    wr_at(HBD_REG_CTRL, clear, tag, frame->h - 1, frame->w / 4 - 1, (int)build.latency + 1 + edges);
+    settle();
+    uint32_t triggers = rd(HBD_REG_CNT_TRIGGERS);
+    check(triggers == (edges <= 0 ? 1u : 0u), "CNT_TRIGGERS %u after a clear at edge e0 + L + %d, %u expected",
+          triggers, 1 + edges, edges <= 0 ? 1u : 0u);
+  }
+  write_set(good);
+  ctrl(HBD_CTRL_APPLY);
+  ring_setup(kRing, kRingSlots);
+  ring_reader(300);
+
   send_frame(c.frames[1], traffic());
   closing_checks();
 }
