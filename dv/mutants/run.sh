@@ -48,12 +48,15 @@ done <"$table"
 [ ${#ids[@]} -gt 0 ] || fail "no rows selected from $table"
 
 # SNAPSHOT
-# Every run works on one copy of the tracked files, so edits made to the tree
-# while the campaign runs do not reach it.
+# Every run works on one copy of the tree, so edits made to it while the
+# campaign runs do not reach it. The copy is made with tar rather than from
+# git's file list, because git refuses a checkout owned by another user when
+# no safe.directory is configured, as in a CI job with an empty HOME.
 rm -rf "$out/src" "$out/run" "$out/logs"
 mkdir -p "$out/src" "$out/run" "$out/logs"
-git ls-files -z | grep -zv '^build/' | xargs -0 cp --parents -t "$out/src" ||
-  fail "could not copy the tracked files to $out/src"
+tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$out/src" -xf - ||
+  fail "could not copy the tree to $out/src"
+[ -f "$out/src/dv/mutants/mutants.tsv" ] || fail "the copy in $out/src has no mutation table"
 
 # Changes the row's line of the copy. Fails when the old text is not on that
 # line exactly once, so a row whose line moved is reported, never skipped or
