@@ -222,9 +222,10 @@ discarded frame until the next ``tuser`` is stray: it is counted in
 ``IRQ_DISCARD``, leaves history and persistence as they were and produces no
 decision and no record. It still increments the frame number.
 
-Pixel frames that start while injection is requested or running are dropped
-whole (see `Feature injection`_). Their beats are not checked, are not
-counted as stray, and each such frame is counted once in ``CNT_INJ_DROP``.
+Pixel frames that start while an accepted injection request is pending or
+running are dropped whole (see `Feature injection`_). Their beats are not
+checked, are not counted as stray, and each such frame is counted once in
+``CNT_INJ_DROP``.
 
 Pixel processing
 ----------------
@@ -714,8 +715,8 @@ We hand the pipeline over from pixel frames to injected frames as follows:
 
 - The pixel frame in progress when the request is written finishes normally.
   A pixel frame whose ``tuser`` beat is transferred at or after the edge of
-  the request is dropped, and so is every pixel frame that starts until
-  injection ends.
+  an accepted request is dropped, and so is every pixel frame that starts
+  until injection ends. A refused request drops no frame.
 - Injection starts once no pixel frame is open at the ingress and every
   earlier pixel frame has left the pipeline. A frame that emitted tokens has
   left when its frame end leaves the ensemble, after its decision and records
@@ -1088,7 +1089,7 @@ below means that edge is also the one that transfers the named beat.
    * - ``CTRL.LOAD`` and a ``tuser`` beat with a swap pending
      - The swap is resolved first. The load then targets the bank that is not LIVE after it, which is the old LIVE bank, now RETIRING, and the load waits until no frame holds it.
    * - ``CTRL.INJECT`` and a ``tuser`` beat
-     - A frame whose ``tuser`` beat is transferred at the edge of the request or later is dropped.
+     - A frame whose ``tuser`` beat is transferred at the edge of an accepted request or later is dropped. A refused request raises ``IRQ_INJ_ERR`` and the frame is processed.
    * - ``CTRL.INJECT`` during a pixel frame
      - The frame finishes. Injection starts after its frame end has left the ensemble, or right after it is discarded if none of its tiles was scored.
    * - ``CTRL.INJECT`` while injection is active

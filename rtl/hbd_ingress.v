@@ -28,7 +28,7 @@ module hbd_ingress #(
     reg_ctx,
     reg_apply_geom,
     reg_hist_clr,
-    reg_inj_cmd,
+    inj_accept,
     inj_active,
     inj_exit,
     ing_beat_valid,
@@ -100,7 +100,7 @@ module hbd_ingress #(
   input [CTX_W-1:0] reg_ctx;
   input reg_apply_geom;
   input reg_hist_clr;
-  input reg_inj_cmd;
+  input inj_accept;  // CTRL.INJECT taken by the injector in this cycle
   input inj_active;
   input inj_exit;
 
@@ -201,7 +201,7 @@ module hbd_ingress #(
 
   wire              chk_open = (frm_state == FRM_OPEN);
   wire              chk_tuser = port_valid_s0 && port_user_s0;
-  wire              chk_drop = chk_tuser && (inj_active || reg_inj_cmd);
+  wire              chk_drop = chk_tuser && (inj_active || inj_accept);
   wire              chk_start = chk_tuser && !chk_drop;
   wire              chk_body = port_valid_s0 && !port_user_s0 && chk_open;
   wire              chk_at_last = (chk_beat == frm_last_beat);

@@ -38,6 +38,7 @@ module hbd_injector #(
     inj_kind,
     inj_tile,
     inj_data,
+    inj_accept,
     inj_active,
     inj_exit,
     inj_frames_done,
@@ -103,6 +104,7 @@ module hbd_injector #(
   output [FTOK_W-1:0] inj_data;
 
   // STATUS AND EVENTS
+  output inj_accept;
   output inj_active;
   output inj_exit;
   output [15:0] inj_frames_done;
@@ -453,6 +455,7 @@ module hbd_injector #(
   end
 
   assign inj_sof_req     = (ij_state_q == IJ_SOF);
+  assign inj_accept      = cmd_start;
   assign inj_active      = (ij_state_q != IJ_IDLE);
   assign inj_exit        = exit_q;
   assign inj_frames_done = frames_done_q;

@@ -155,6 +155,7 @@ module hbd_top #(
   wire [1:0] inj_kind;
   wire [TILE_IDX_W-1:0] inj_tile;
   wire [FTOK_W-1:0] inj_data;
+  wire inj_accept;
   wire inj_active;
   wire inj_exit;
   wire [15:0] inj_frames_done;
@@ -397,7 +398,7 @@ module hbd_top #(
       .reg_ctx(reg_ctx),
       .reg_apply_geom(reg_apply_geom),
       .reg_hist_clr(reg_hist_clr),
-      .reg_inj_cmd(reg_inj_cmd),
+      .inj_accept(inj_accept),
       .inj_active(inj_active),
       .inj_exit(inj_exit),
       .ing_beat_valid(ing_beat_valid),
@@ -498,6 +499,7 @@ module hbd_top #(
       .inj_kind(inj_kind),
       .inj_tile(inj_tile),
       .inj_data(inj_data),
+      .inj_accept(inj_accept),
       .inj_active(inj_active),
       .inj_exit(inj_exit),
       .inj_frames_done(inj_frames_done),

@@ -180,6 +180,7 @@ void test_review_ready_corrupt();
 void test_review_store_rules();
 void test_review_inject_error();
 void test_review_scrub_rate();
+void test_inject_refused();
 
 }  // namespace tb
 

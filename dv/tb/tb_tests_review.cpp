@@ -625,4 +625,71 @@ void test_review_scrub_rate() {
   finish();
 }
 
+// REFUSED INJECTION ON A FRAME START
+// CTRL.INJECT written at the edge of a pixel frame's tuser beat with
+// INJ_TILES 0, then INJ_FRAMES 0, then INJ_TILES 65. Each request must be
+// refused with IRQ_INJ_ERR alone, so its frame is scored and counted as
+// usual. An accepted request at the same edge then drops its frame.
+void test_inject_refused() {
+  const Case &c = load_case(case_name("main256"));
+  int scenes = scene_frames(c);
+  auto frame = [&c, scenes](int i) { return c.frames[i % scenes]; };
+  bring_up();
+  start_case(c, c.ens[0], kImageA);
+  set_injection(c, 1, 4);
+  send_frame(frame(0), traffic());
+  settle();
+
+  std::vector<uint32_t> decided;  // pixel frames with a frame record
+  on_record([&decided](const Record &r) {
+    if (r.okay && rec_type(r) == 2 && !(rec_flags(r) & 1)) decided.push_back(r.w[1]);
+  });
+  auto was_decided = [&decided](uint32_t number) {
+    for (uint32_t d : decided)
+      if (d == number) return true;
+    return false;
+  };
+
+  struct Refusal {
+    uint32_t frames, tiles;
+  };
+  const Refusal refusals[] = {{2, 0}, {0, 4}, {2, 65}};
+  std::vector<int> refused_tags;
+  for (const Refusal &q : refusals) {
+    wr(HBD_REG_INJ_FRAMES, q.frames);
+    wr(HBD_REG_INJ_TILES, q.tiles);
+    int tag = send_frame(frame((int)refused_tags.size() + 1), back_to_back(1));
+    wr_at(HBD_REG_CTRL, HBD_BIT(HBD_CTRL_INJECT), tag, 0, 0, 0);
+    refused_tags.push_back(tag);
+    settle();
+    uint32_t irq = rd(HBD_REG_IRQ_STATUS);
+    check(irq & HBD_BIT(HBD_IRQ_INJ_ERR),
+          "INJ_FRAMES %u, INJ_TILES %u: IRQ_STATUS 0x%08x without INJ_ERR", q.frames, q.tiles, irq);
+    rd(HBD_REG_STATUS);
+    rd(HBD_REG_INJ_STATUS);
+    rd(HBD_REG_FRAME_NUM);
+    rd(HBD_REG_CNT_INJ_DROP);
+    wr(HBD_REG_IRQ_STATUS, HBD_BIT(HBD_IRQ_INJ_ERR));
+  }
+
+  // an accepted request at the same edge
+  wr(HBD_REG_INJ_FRAMES, 1);
+  wr(HBD_REG_INJ_TILES, 4);
+  int dropped = send_frame(frame(4), back_to_back(1));
+  wr_at(HBD_REG_CTRL, HBD_BIT(HBD_CTRL_INJECT), dropped, 0, 0, 0);
+  wait_inject(400000);
+  send_frame(frame(5), traffic());
+  finish();
+
+  for (int tag : refused_tags)
+    check(frame_number(tag) != 0 && was_decided(frame_number(tag)),
+          "frame %u met a refused request and has no frame record", frame_number(tag));
+  check(!was_decided(frame_number(dropped)), "frame %u met an accepted request and was decided",
+        frame_number(dropped));
+  uint32_t accepted = rd(HBD_REG_CNT_ACCEPTED);
+  uint32_t drops = rd(HBD_REG_CNT_INJ_DROP);
+  check(accepted == 5 && drops == 1, "%u pixel frames accepted and %u dropped, 5 and 1 expected",
+        accepted, drops);
+}
+
 }  // namespace tb

@@ -76,6 +76,7 @@ module hbd_injector_formal #(
   wire [1:0] inj_kind;
   wire [TILE_IDX_W-1:0] inj_tile;
   wire [FTOK_W-1:0] inj_data;
+  wire inj_accept;
   wire inj_active;
   wire inj_exit;
   wire [15:0] inj_frames_done;
@@ -123,6 +124,7 @@ module hbd_injector_formal #(
       .inj_kind         (inj_kind),
       .inj_tile         (inj_tile),
       .inj_data         (inj_data),
+      .inj_accept       (inj_accept),
       .inj_active       (inj_active),
       .inj_exit         (inj_exit),
       .inj_frames_done  (inj_frames_done),
@@ -203,12 +205,12 @@ module hbd_injector_formal #(
   end
 
   // ENVIRONMENT
-  // The ingress drops a frame while injection is requested or active, an
+  // The ingress drops a frame while injection is accepted or active, an
   // open frame has been counted, and every end belongs to a counted frame.
   // At most PIX_BOUND pixel frames are in flight, as argued in the RTL.
   always @* begin
     if (rst_n && !fv_first_q) begin
-      assume (!ing_sof_req || (!inj_active && !reg_inj_cmd && ing_in_frame));
+      assume (!ing_sof_req || (!inj_active && !inj_accept && ing_in_frame));
       assume (!ing_in_frame || ing_sof_req || fv_pix_q != 8'd0);
       assume ({7'd0, mom_release_valid} + {7'd0, pix_eof} <= fv_pix_q);
       assume (fv_pix_q + {7'd0, ing_sof_req} <= PIX_LIMIT);

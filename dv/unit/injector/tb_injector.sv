@@ -82,6 +82,7 @@ module tb_injector #(
   wire  [           1:0] inj_kind;
   wire  [TILE_IDX_W-1:0] inj_tile;
   wire  [    FTOK_W-1:0] inj_data;
+  wire                   inj_accept;
   wire                   inj_active;
   wire                   inj_exit;
   wire  [          15:0] inj_frames_done;
@@ -157,6 +158,7 @@ module tb_injector #(
       .inj_kind         (inj_kind),
       .inj_tile         (inj_tile),
       .inj_data         (inj_data),
+      .inj_accept       (inj_accept),
       .inj_active       (inj_active),
       .inj_exit         (inj_exit),
       .inj_frames_done  (inj_frames_done),
@@ -234,8 +236,9 @@ module tb_injector #(
   int loader_abort_pct = 0;  // per mille per cycle of an active transfer
 
   // PIXEL FRAMES
-  // The ingress model raises a start request for a tuser beat unless
-  // injection is requested or active, in which case the frame is dropped.
+  // The ingress model raises a start request for a tuser beat unless the
+  // injector accepts a request in the same cycle or is active, in which case
+  // the frame is dropped.
   localparam int PX_NONE = 0;  // ends before any tile is scored
   localparam int PX_ACCEPT = 1;  // emits tokens and is accepted
   localparam int PX_DISCARD = 2;  // emits tokens and is discarded
@@ -257,7 +260,7 @@ module tb_injector #(
   int     pix_dropped;
   longint pix_busy_until;  // last cycle the pixel path was busy
 
-  assign ing_sof_req  = pix_tuser && !(inj_active || reg_inj_cmd);
+  assign ing_sof_req  = pix_tuser && !(inj_active || inj_accept);
   assign ing_in_frame = frm_open || ing_sof_req;
 
   // OUTPUT EVENTS of the ensemble and the moments unit
@@ -612,6 +615,19 @@ module tb_injector #(
   int     early_starts;
   logic   error_seen;
 
+  // Requests the injector takes, against the acceptance rule
+  int     accept_wrong;
+  int     cmd_with_tuser;
+  wire    accept_expected = reg_inj_cmd && !inj_active && reg_inj_frames != 16'd0 &&
+      reg_inj_tiles != '0 && reg_inj_tiles <= TCOUNT_W'(64);
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (inj_accept != accept_expected) accept_wrong++;
+      if (reg_inj_cmd && pix_tuser) cmd_with_tuser++;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       error_seen <= 1'b0;
@@ -830,16 +846,33 @@ module tb_injector #(
     u_mem.error_beat[(base>>4)+(frame*tiles+vector)*VBEATS+beat] = 1'b1;
   endfunction
 
+  // A refused request, written in the cycle of a pixel frame's tuser beat,
+  // must leave that frame to start.
   task automatic refused(input string name, input int frames, input int tiles);
     int events_before = error_events;
+    int dropped_before = pix_dropped;
+    int meets_before = cmd_with_tuser;
     logic [15:0] done_before = inj_frames_done;
     logic err_before = inj_error;
-    command(32'h1000, frames, tiles);
+    reg_inj_addr   <= 32'h1000;
+    reg_inj_frames <= 16'(frames);
+    reg_inj_tiles  <= TCOUNT_W'(tiles);
+    pixel(3, 0, PX_NONE, 15);
+    @(negedge clk);
+    while (!pix_tuser) @(negedge clk);
+    reg_inj_cmd <= 1'b1;
+    @(negedge clk);
+    reg_inj_cmd <= 1'b0;
     clocks(20);
+    check(cmd_with_tuser == meets_before + 1, $sformatf(
+          "%s: request not written in the cycle of the tuser beat", name));
+    check(pix_dropped == dropped_before, $sformatf(
+          "%s: refused request dropped a pixel frame", name));
     check(error_events == events_before + 1, $sformatf(
           "%s: refused request raises IRQ_INJ_ERR", name));
     check(!inj_active && inj_frames_done == done_before && inj_error == err_before, $sformatf(
           "%s: refused request changes nothing", name));
+    settle();
   endtask
 
   initial begin
@@ -854,6 +887,8 @@ module tb_injector #(
     ld_beats_ok  = 0;
     ld_beats_bad = 0;
     error_events = 0;
+    accept_wrong = 0;
+    cmd_with_tuser = 0;
     run_window   = 1'b0;
     defaults();
     reset_all();
@@ -1014,6 +1049,8 @@ module tb_injector #(
       settle();
     end
 
+    check(accept_wrong == 0, $sformatf("%0d cycles with a request taken against the rule",
+                                       accept_wrong));
     check(ld_beats_bad == 0, $sformatf("loader client: %0d beats wrong", ld_beats_bad));
     check(ld_beats_ok > 0, "loader client received beats");
     $display("tokens %0d, loader beats %0d, pixel frames dropped in the last run %0d", tokens_seen,

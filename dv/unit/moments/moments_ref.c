@@ -258,7 +258,7 @@ static void pixels(uint64_t data, int b, int y) {
 }
 
 // Processes the beat transferred at the previous edge, in its S0 cycle.
-static void process_beat(long edge, int inj_active, int inj_cmd, int hist_now, int exit_now,
+static void process_beat(long edge, int inj_active, int inj_accept, int hist_now, int exit_now,
                          int *start, int *drop) {
   *start = 0;
   *drop = 0;
@@ -269,7 +269,7 @@ static void process_beat(long edge, int inj_active, int inj_cmd, int hist_now, i
       cnt_model[3]++;
       end_frame(0, xfer_edge);
     }
-    if (inj_active || inj_cmd) {
+    if (inj_active || inj_accept) {
       *drop = 1;
       cnt_model[5]++;
       cfg_head++;
@@ -462,7 +462,7 @@ static void compare_token(long edge, int kind, int tile, const svBitVecVal *data
 // One rising edge. Inputs and outputs are the values held in the cycle that
 // this edge ends, and the beat is the one this edge transfers.
 void ref_edge(long long edge, svBit xfer, unsigned long long tdata, svBit tuser, svBit tlast,
-              svBit inj_active, svBit inj_cmd, svBit hist_clr, svBit inj_exit,
+              svBit inj_active, svBit inj_accept, svBit hist_clr, svBit inj_exit,
               svBit ctx_valid, svBit apply_geom, const svBitVecVal *ctx, svBit sof_req,
               svBit inj_drop, svBit last_beat, svBit in_frame, svBit dut_hist_pend,
               const svBitVecVal *events, svBit mom_valid, int mom_kind, int mom_tile,
@@ -474,7 +474,7 @@ void ref_edge(long long edge, svBit xfer, unsigned long long tdata, svBit tuser,
 
   // S0 cycle of the previous edge's beat
   accept_now = 0;
-  process_beat((long)edge, inj_active, inj_cmd, hist_clr, inj_exit, &start, &drop);
+  process_beat((long)edge, inj_active, inj_accept, hist_clr, inj_exit, &start, &drop);
   if (sof_req != start || inj_drop != drop) {
     snprintf(msg, sizeof msg, "sof_req %d inj_drop %d, expected %d %d", sof_req, inj_drop, start,
              drop);

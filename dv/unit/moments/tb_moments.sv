@@ -33,7 +33,7 @@ module tb_moments;
     input bit tuser,
     input bit tlast,
     input bit inj_active,
-    input bit inj_cmd,
+    input bit inj_accept,
     input bit hist_clr,
     input bit inj_exit,
     input bit ctx_valid,
@@ -93,7 +93,7 @@ module tb_moments;
   logic [CTX_W-1:0] reg_ctx;
   logic reg_apply_geom;
   logic reg_hist_clr;
-  logic reg_inj_cmd;
+  logic inj_accept;
   logic inj_active;
   logic inj_exit;
 
@@ -148,7 +148,7 @@ module tb_moments;
       .reg_ctx        (reg_ctx),
       .reg_apply_geom (reg_apply_geom),
       .reg_hist_clr   (reg_hist_clr),
-      .reg_inj_cmd    (reg_inj_cmd),
+      .inj_accept     (inj_accept),
       .inj_active     (inj_active),
       .inj_exit       (inj_exit),
       .ing_beat_valid (ing_beat_valid),
@@ -198,7 +198,7 @@ module tb_moments;
     int gap;  // idle cycles before the beat
     bit inj_set;  // change inj_active to inj_level with this beat
     bit inj_level;
-    bit inj_cmd;  // pulse reg_inj_cmd in the cycle after this beat's edge
+    bit inj_cmd;  // pulse inj_accept in the cycle after this beat's edge
     bit [1:0] pulse;  // {inj_exit, reg_hist_clr} after this beat's edge
     int pulse_delay;  // 0 for the cycle after the edge
   } beat_t;
@@ -230,7 +230,7 @@ module tb_moments;
     int gap;  // percent of beats that follow idle cycles
     bit inj_set;  // set inj_active to inj_level with the last beat
     bit inj_level;
-    bit inj_cmd;  // reg_inj_cmd in the first beat's S0 cycle
+    bit inj_cmd;  // inj_accept in the first beat's S0 cycle
     bit [1:0] pulse;  // sideband pulses with the first beat, as in beat_t
     int pulse_delay;
   } spec_t;
@@ -448,7 +448,7 @@ module tb_moments;
     events = {3'b000, ev_stray, ev_missing, ev_long, ev_short, ev_accept};
     edge_count <= edge_count + 1;
     if (rst_n) begin
-      ref_edge(edge_count, xfer, s_axis_tdata, s_axis_tuser, s_axis_tlast, inj_active, reg_inj_cmd,
+      ref_edge(edge_count, xfer, s_axis_tdata, s_axis_tuser, s_axis_tlast, inj_active, inj_accept,
                reg_hist_clr, inj_exit, reg_ctx_valid && ctx_own, reg_apply_geom,
                ctx_wide, ing_sof_req, ev_inj_drop, ing_last_beat, ing_in_frame, ing_hist_pend,
                events, mom_valid, 32'(mom_kind), 32'(mom_tile), data_wide, mom_release_valid,
@@ -513,10 +513,10 @@ module tb_moments;
       reg_hist_clr    <= pulse_now[0] || ($urandom_range(999, 0) < pulse_percent);
       inj_exit        <= pulse_now[1] || ($urandom_range(999, 0) < pulse_percent);
     end
-    reg_inj_cmd <= 0;
+    inj_accept <= 0;
 
     // beat driver
-    if (xfer && beat_armed && cur_beat.inj_cmd) reg_inj_cmd <= 1;
+    if (xfer && beat_armed && cur_beat.inj_cmd) inj_accept <= 1;
     if (xfer) beat_armed = 0;
     if (!beat_armed && stim.beats.size() > 0 && rst_n) begin
       cur_beat   = stim.beats.pop_front();
@@ -850,7 +850,7 @@ module tb_moments;
     reg_ctx          = 0;
     reg_apply_geom   = 0;
     reg_hist_clr     = 0;
-    reg_inj_cmd      = 0;
+    inj_accept       = 0;
     inj_active       = 0;
     inj_exit         = 0;
     cfg_frame_w      = 256;
