@@ -93,9 +93,8 @@ high at edges e0 + L + 1 to e0 + L + TW. L depends on nothing but the build.
 Ports
 -----
 
-Every port is synchronous to ``clk``. ``rst_n`` is asynchronous and active low.
-It is released inside the block through a two-flop synchronizer, so the block
-ignores its inputs for the first three edges after release.
+Every port is synchronous to ``clk``. ``rst_n`` is asynchronous and active low
+(see `Reset`_).
 
 .. list-table::
    :header-rows: 1
@@ -177,6 +176,27 @@ ignores its inputs for the first three edges after release.
      - 1
      - level interrupt, OR of ``IRQ_STATUS & IRQ_ENABLE``, registered
 
+Reset
+~~~~~
+
+Asserting ``rst_n`` resets the block at once. Its release passes through a
+two-flop synchronizer. Let edge r be the first rising edge of ``clk`` at which
+the synchronizer samples ``rst_n`` high. The block is held in reset through
+edge r + 1 and runs from edge r + 2. When ``rst_n`` rises within the
+synchronizer's recovery time before an edge, either that edge or the next one
+is edge r.
+
+- Beats transferred at edges r and r + 1 are ignored, exactly as during reset.
+  They are not checked or counted, and a ``tuser`` beat among them starts no
+  frame.
+- From edge r + 2 every beat is taken. ``CNT_STRAY`` counts every beat from
+  that edge up to the first ``tuser`` beat.
+- An APB transfer must complete at edge r + 3 or later. The outcome of an
+  earlier one is not specified.
+
+``s_axis_tready`` is 1 throughout, so a sensor that must not lose a beat sends
+its first beat no earlier than the fourth edge after ``rst_n`` rises.
+
 AXI4 subset
 ~~~~~~~~~~~
 
@@ -216,11 +236,12 @@ completed earlier, or one whose part of the last line was already passed) is
 scored, and its tile record is written in record mode 2. A ``tuser`` beat always
 starts a new frame, so a missing line discards the old frame and the same
 beat is beat 0 of line 0 of the new one. A ``tuser`` beat that also has
-``tlast`` is a short line of the new frame. Every beat after reset, an accepted frame or a
-discarded frame until the next ``tuser`` is stray: it is counted in
-``CNT_STRAY`` and dropped. A discarded frame is counted by its cause, raises
-``IRQ_DISCARD``, leaves history and persistence as they were and produces no
-decision and no record. It still increments the frame number.
+``tlast`` is a short line of the new frame. Every beat after reset (from edge
+r + 2, see `Reset`_), an accepted frame or a discarded frame until the next
+``tuser`` is stray: it is counted in ``CNT_STRAY`` and dropped. A discarded
+frame is counted by its cause, raises ``IRQ_DISCARD``, leaves history and
+persistence as they were and produces no decision and no record. It still
+increments the frame number.
 
 Pixel frames that start while an accepted injection request is pending or
 running are dropped whole (see `Feature injection`_). Their beats are not

@@ -15,8 +15,10 @@
  * write response seen on the AXI write port), and register values with
  * hbd_ref_reg_expect. Bits the model cannot predict come with a zero mask.
  *
- * Feed only beats and accesses the block sees, so none in the three edges
- * after reset release. Link with -lquadmath.
+ * Report each release of rst_n with hbd_ref_release. The model ignores the
+ * beats of the two edges the reset synchronizer still holds, and an APB write
+ * fed before the block takes APB again is counted as a stimulus error. Link
+ * with -lquadmath.
  *
  * The free functions ahead of the handle API (moments, features, images and
  * ensembles) need no handle and are used by unit testbenches and scripts.
@@ -151,6 +153,10 @@ hbd_ref_t *hbd_ref_new(int pixel_w, int tile_max, int lanes, int trees, int dept
 void hbd_ref_free(hbd_ref_t *r);
 /* rst_n asserted: the state after reset, keeping system memory and statistics */
 void hbd_ref_reset(hbd_ref_t *r);
+/* rst_n released: cycle is the first edge at which it is high. Beats at that
+   edge and the next are ignored, and APB writes may complete from edge
+   cycle + 3. */
+void hbd_ref_release(hbd_ref_t *r, uint64_t cycle);
 uint32_t hbd_ref_latency(const hbd_ref_t *r);
 
 /* Stimulus, in edge order. cycle is the testbench's own count of rising

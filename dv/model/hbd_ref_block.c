@@ -167,6 +167,11 @@ void hbd_ref_reset(hbd_ref_t *r) {
   free(fresh);
 }
 
+void hbd_ref_release(hbd_ref_t *r, uint64_t cycle) {
+  r->beats_from = cycle + 2;
+  r->apb_from = cycle + 3;
+}
+
 uint32_t hbd_ref_latency(const hbd_ref_t *r) { return r->latency; }
 int hbd_ref_warnings(const hbd_ref_t *r) { return r->warnings; }
 int hbd_ref_load_causes(const hbd_ref_t *r) { return r->load_causes; }
@@ -688,6 +693,9 @@ static void pixels(hbd_ref_t *r, uint64_t tdata) {
 }
 
 void hbd_ref_beat(hbd_ref_t *r, uint64_t cycle, uint64_t tdata, int tuser, int tlast) {
+  /* the reset synchronizer still holds the block */
+  if (cycle < r->beats_from) return;
+
   hbd_ref_advance(r, cycle);
   resolve_load_cmd(r, cycle, 0);
 
@@ -826,6 +834,9 @@ int hbd_ref_apb_write(hbd_ref_t *r, uint64_t cycle, uint32_t addr, uint32_t data
   uint32_t *reg = NULL;
   uint32_t field = 0xFFFFFFFFu;
 
+  if (cycle < r->apb_from)
+    ref_warn(r, "APB write at edge %llu, before the block takes APB after reset",
+             (unsigned long long)cycle);
   hbd_ref_advance(r, cycle);
   if (acc < 0 || acc == A_RO) return 1;
   for (int i = 0; i < 4; i++)

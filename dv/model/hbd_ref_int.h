@@ -121,6 +121,9 @@ struct hbd_ref {
   uint64_t ts_base, ts_edge;
   uint64_t now;
 
+  /* reset release: first edges whose beats and APB accesses are taken */
+  uint64_t beats_from, apb_from;
+
   /* model store */
   bank_t bank[2];
   int load_busy, load_waiting, load_target;

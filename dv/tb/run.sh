@@ -9,7 +9,7 @@ shift || true
 ci_tests="main accuracy stress reset corners glitch history review_empty review_inject review_store \
 review_geometry scrub recorder_t64 recorder_overflow recorder_error store_errors store_blanking rate \
 review_inject_discard review_no_model review_hist_pending review_inject_decision review_ready_corrupt \
-review_store_rules review_inject_error review_scrub_rate records_hold inject_refused"
+review_store_rules review_inject_error review_scrub_rate records_hold inject_refused reset_release"
 # The middle and large builds run a short set, which covers their parameters
 # at the top level without repeating every case of the default build.
 case $build in

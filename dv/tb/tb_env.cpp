@@ -39,7 +39,7 @@ bool finished = false;
 bool verbose = false;
 const int kFailPrintMax = 100;
 const int kResetCycles = 8;
-const int kResetIgnore = 4;  // the block ignores its inputs for three edges after release
+const int kResetIgnore = 4;  // edges the drivers stay idle after the last reset edge
 
 std::map<std::string, std::pair<uint64_t, TestFn>> &registry() {
   static std::map<std::string, std::pair<uint64_t, TestFn>> tests;
@@ -106,6 +106,8 @@ void run_fibers() {
 // RESET
 int rst_left = kResetCycles;     // cycles rst_n is still driven low
 uint64_t hold_until = 0;         // drivers stay idle up to this edge
+uint64_t stream_from = 0;        // the stream driver stays idle up to this edge
+bool stream_early = false;       // the next release drives beats from its first edge
 bool in_reset = true;
 
 // APB
@@ -505,7 +507,7 @@ bool axis_sync_hold(const AxisItem &it, uint64_t n) {
 }
 
 void axis_drive(uint64_t n, svBit *tvalid, long long *tdata, svBit *tuser, svBit *tlast) {
-  while (!axis_valid && n >= hold_until && !axis_queue.empty()) {
+  while (!axis_valid && n >= stream_from && !axis_queue.empty()) {
     ItemPtr it = axis_queue.front();
     if (it->gap > 0) {
       it->gap--;
@@ -632,8 +634,13 @@ uint64_t beats_transferred() { return beats_total; }
 uint64_t tready_low_cycles() { return tready_low; }
 
 // RESET
-void reset(int cycles) {
+void reset(int cycles, const std::vector<Beat> &release_beats) {
   rst_left = cycles;
+  block([] { return in_reset; });
+  if (!release_beats.empty()) {
+    send_beats(release_beats, StreamOpts());
+    stream_early = true;
+  }
   block([] { return rst_left == 0 && edge >= hold_until; });
 }
 
@@ -1142,13 +1149,19 @@ extern "C" int tb_cycle(long long edge_n, svBit tready, svBit pready, int prdata
     }
     rst_left--;
     *rst_n = 0;
-    if (rst_left == 0) hold_until = edge + 1 + kResetIgnore;
+    if (rst_left == 0) {
+      hold_until = edge + 1 + kResetIgnore;
+      stream_from = stream_early ? edge + 1 : hold_until;
+      stream_early = false;
+    }
   } else {
     *rst_n = 1;
+    if (in_reset) hbd_ref_release(ref, edge + 1);
     in_reset = false;
   }
 
   // DRIVE FOR THE NEXT CYCLE
+  // The APB goes first, because a write meant to meet a beat releases it.
   if (in_reset || edge < hold_until) {
     *psel = 0;
     *penable = 0;
@@ -1156,12 +1169,15 @@ extern "C" int tb_cycle(long long edge_n, svBit tready, svBit pready, int prdata
     *paddr = 0;
     *pwdata = 0;
     *pstrb = 0;
+  } else {
+    apb_drive(edge, psel, penable, pwrite, paddr, pwdata, pstrb);
+  }
+  if (in_reset || edge < stream_from) {
     *tvalid = 0;
     *tdata = 0;
     *tuser = 0;
     *tlast = 0;
   } else {
-    apb_drive(edge, psel, penable, pwrite, paddr, pwdata, pstrb);
     axis_drive(edge, tvalid, tdata, tuser, tlast);
   }
   return finished ? 1 : 0;

@@ -89,7 +89,9 @@ uint64_t beats_transferred();
 uint64_t tready_low_cycles();
 
 // RESET
-void reset(int cycles);
+// rst_n low for cycles edges. release_beats, when given, are driven back to
+// back from the first edge after release, the APB still waits.
+void reset(int cycles, const std::vector<Beat> &release_beats = {});
 
 // MEMORY AND BUS
 struct BusConfig {
@@ -181,6 +183,7 @@ void test_review_store_rules();
 void test_review_inject_error();
 void test_review_scrub_rate();
 void test_inject_refused();
+void test_reset_release();
 
 }  // namespace tb
 

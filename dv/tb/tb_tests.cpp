@@ -1156,6 +1156,7 @@ struct Registrar {
     register_test("review_scrub_rate", 3000000, test_review_scrub_rate);
     register_test("records_hold", 3000000, tb_records::test_records_hold);
     register_test("inject_refused", 3000000, test_inject_refused);
+    register_test("reset_release", 2000000, test_reset_release);
   }
 } registrar;
 

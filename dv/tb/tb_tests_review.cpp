@@ -692,4 +692,36 @@ void test_inject_refused() {
         accepted, drops);
 }
 
+// BEATS AS RESET RELEASES
+// Beats driven back to back from the first edge after rst_n rises, the
+// first two with tuser and the second also with tlast. The two edges the
+// reset synchronizer still holds are ignored, so neither starts a frame or
+// ends a short line, and only the later beats count as stray. Pixel frames
+// are then scored as usual.
+void test_reset_release() {
+  const Case &c = load_case(case_name("main256"));
+  const size_t held = 2;
+  std::vector<Beat> early(10);
+  for (size_t i = 0; i < early.size(); i++) early[i].data = 0x0001000100010001ull * (i + 1);
+  early[0].user = true;
+  early[1].user = true;
+  early[1].last = true;
+  reset(6, early);
+  wait_stream();
+  wait(8);
+  uint32_t stray = rd(HBD_REG_CNT_STRAY);
+  uint32_t number = rd(HBD_REG_FRAME_NUM);
+  check(stray == early.size() - held && number == 0,
+        "CNT_STRAY %u and FRAME_NUM %u after the release, %zu and 0 expected", stray, number,
+        early.size() - held);
+
+  bring_up();
+  start_case(c, c.ens[0], kImageA);
+  send_frame(c.frames[0], traffic());
+  send_frame(c.frames[1], traffic());
+  finish();
+  rd(HBD_REG_CNT_STRAY);
+  check(rd(HBD_REG_CNT_ACCEPTED) == 2, "pixel frames after the release were not accepted");
+}
+
 }  // namespace tb
