@@ -194,8 +194,12 @@ The scrubber is pipelined so that it can read one word every
 ``SCRUB_INT`` cycles, even at an interval of 1. Up to six words sit between
 their read and their check or rewrite, in two small queues, and a waiting
 rewrite goes ahead of the next read. Every open word of a bank is dropped
-when a load starts into it or the bank stops being scrubbed, and a
-correction is counted only when its rewrite is made.
+once the bank stops being scrubbed, and a correction is counted only when
+its rewrite is made. The load start is known only late in its cycle, behind
+the start-of-frame swap, so it reaches the scrubber registered. The scrubber
+therefore makes no request in a cycle with a load command, and a find in a
+bank that starts loading in that cycle is not reported. This keeps the
+ingress, model store, scrubber and scorer out of one combinational path.
 
 .. list-table::
    :header-rows: 1

@@ -568,25 +568,27 @@ these hold:
 
 - ``SCRUB_INT`` is not 0 and at least ``SCRUB_INT`` cycles have passed since
   its previous read (0 stops the scrubber);
-- the walk's bank is scrubbed and no load starts into it in that cycle;
+- the walk's bank is scrubbed;
+- the cycle does not follow the write edge of a ``CTRL.LOAD``, whether or not
+  that command starts a load;
 - no rewrite of its own is waiting;
 - no tree evaluation and no loader write uses the word's memory in that cycle.
 
-Reads are pipelined, so with no tree evaluation, no load and no correctable
-word they are exactly ``SCRUB_INT`` cycles apart for every interval from 1,
-and a pass over S scrubbed banks takes S * W * ``SCRUB_INT`` cycles (3,968
-cycles for both banks at the small build and an interval of 1).
+Reads are pipelined, so with no tree evaluation, no load or ``CTRL.LOAD`` and
+no correctable word they are exactly ``SCRUB_INT`` cycles apart for every
+interval from 1, and a pass over S scrubbed banks takes S * W * ``SCRUB_INT``
+cycles (3,968 cycles for both banks at the small build and an interval of 1).
 
-A correctable word is rewritten with its corrected code word. The rewrite
-goes ahead of the scrubber's next read and is made 5 cycles after the read
-when no tree evaluation or loader write meets it. It delays the reads after it
-by at most one cycle. The word is counted in ``CNT_ECC_CORR`` when the rewrite
-is made. A load that starts into the bank before the rewrite is made, or in
-the same cycle, drops the rewrite, which is then not counted, so the loader
-owns the bank from its first cycle. A bank that becomes EMPTY before the
+A correctable word is rewritten with its corrected code word. The rewrite goes
+ahead of the scrubber's next read and is made 5 cycles after the read when no
+tree evaluation, loader write or ``CTRL.LOAD`` meets it. It delays the reads
+after it by at most one cycle. The word is counted in ``CNT_ECC_CORR`` when the
+rewrite is made. A load that starts into the bank before the rewrite is made,
+or in the same cycle, drops the rewrite, which is then not counted, so the
+loader owns the bank from its first cycle. A bank that becomes EMPTY before the
 rewrite drops it the same way. A word read from a bank that stops being
-scrubbed or starts loading before the read's result is checked is not
-reported at all.
+scrubbed or starts loading before the read's result is checked is not reported
+at all.
 
 An uncorrectable word found by the scrubber or by a tree evaluation is counted in
 ``CNT_ECC_UNCORR`` and sets the bank's sticky corrupt bit, which only a

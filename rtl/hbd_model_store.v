@@ -434,6 +434,7 @@ module hbd_model_store #(
       .interval   (reg_scrub_interval),
       .bank0_state(state_q[0]),
       .bank1_state(state_q[1]),
+      .load_cmd   (reg_load_cmd),
       .load_start (load_start),
       .req_valid  (scrub_req_valid),
       .req_ready  (scrub_req_ready),

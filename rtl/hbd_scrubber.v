@@ -11,6 +11,7 @@ module hbd_scrubber #(
     interval,
     bank0_state,
     bank1_state,
+    load_cmd,
     load_start,
     req_valid,
     req_ready,
@@ -36,6 +37,7 @@ module hbd_scrubber #(
   input [23:0] interval;  // cycles between word reads, 0 stops the walk
   input [2:0] bank0_state;
   input [2:0] bank1_state;
+  input load_cmd;  // CTRL.LOAD, whichever bank it starts
   input [1:0] load_start;  // bank enters LOADING at the next edge
 
   // MAINTENANCE PORT
@@ -88,14 +90,26 @@ module hbd_scrubber #(
   endfunction
 
   // BANK CANCEL
-  // A load start into a bank or a bank that is not scrubbed cancels every
-  // open word of that bank, so the loader owns the bank from its first cycle.
+  // A bank that is not scrubbed cancels every open word of that bank, so the
+  // loader owns a bank from its first cycle. The load start itself comes late
+  // in its cycle, behind the start-of-frame swap, so it is registered. No
+  // request is made in a cycle with a load command, and a find in a bank that
+  // starts loading in the cycle of the find is not reported.
   wire [1:0] bank_scrubbed;
   wire [1:0] cancel;
+  reg  [1:0] load_start_q;
 
   assign bank_scrubbed[0] = scrubbed(bank0_state);
   assign bank_scrubbed[1] = scrubbed(bank1_state);
-  assign cancel = load_start | ~bank_scrubbed;
+  assign cancel = ~bank_scrubbed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_start_q <= 2'b00;
+    end else begin
+      load_start_q <= load_start;
+    end
+  end
 
   // WALK POSITION
   // Lane fastest, then slot, node and level, then the other bank.
@@ -128,7 +142,7 @@ module hbd_scrubber #(
   wire rewrite_wait;
   wire rewrite_sel;
   wire due = (interval != 24'd0) && (elapsed_q >= interval);
-  wire read_sel = due && !cancel[walk_bank_q] && (open_q != OPS_FULL) && !rewrite_wait;
+  wire read_sel = due && !load_cmd && !cancel[walk_bank_q] && (open_q != OPS_FULL) && !rewrite_wait;
   wire read_go = read_sel && req_ready;
   wire rewrite_go = rewrite_sel && req_ready;
 
@@ -304,7 +318,7 @@ module hbd_scrubber #(
   wire                  rw_pop = rewrite_go || rw_head_dead;
 
   assign rewrite_wait = |rw_live;
-  assign rewrite_sel  = rw_live[rw_head_q];
+  assign rewrite_sel  = rw_live[rw_head_q] && !load_cmd;
 
   generate
     for (slot = 0; slot < OPS; slot = slot + 1) begin : g_rewrite
@@ -415,7 +429,7 @@ module hbd_scrubber #(
   assign req_addr    = req_tag[TAG_ADDR_LSB+:MEM_AW];
   assign req_wdata   = {4{rw_head_code}};
   assign ev_corr     = ev_corr_q;
-  assign ev_uncorr   = ev_uncorr_q;
+  assign ev_uncorr   = ev_uncorr_q && !load_start_q[uncorr_bank_q];
   assign uncorr_bank = uncorr_bank_q;
 
 endmodule

@@ -51,6 +51,8 @@ module hbd_model_store_checker #(
     input                rd_rsp_ready,
     input                rd_rsp_last,
     input [         1:0] load_start,
+    input                scrub_uncorr,
+    input                scrub_uncorr_bank,
     input                sc_derr_valid,
     input                sc_derr_bank,
     input [         1:0] ready_lost,
@@ -312,6 +314,15 @@ module hbd_model_store_checker #(
       scrub_req && mnt_req_write && mnt_req_ready |-> !load_start[scrub_bank])
   else fail("scrub write-back made in the cycle a load starts into its bank");
 
+  a_scrub_idle_on_load_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_load_cmd |-> !scrub_req)
+  else fail("scrub request in the cycle of a load command");
+
+  a_scrub_find_not_loading :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_uncorr |-> state_of(scrub_uncorr_bank) != LOADING)
+  else fail("uncorrectable scrub find reported for a bank that is loading");
+
   // Scrub reads in flight and cycles since the last one
   int unsigned scrub_reads_out = 0;
   int unsigned scrub_since = 0;
@@ -427,6 +438,8 @@ bind hbd_model_store hbd_model_store_checker #(
     .rd_rsp_ready(rd_rsp_ready),
     .rd_rsp_last(rd_rsp_last),
     .load_start(load_start),
+    .scrub_uncorr(ev_ecc_uncorr_scrub),
+    .scrub_uncorr_bank(scrub_uncorr_bank),
     .sc_derr_valid(sc_derr_valid),
     .sc_derr_bank(sc_derr_bank),
     .ready_lost(ready_lost),
