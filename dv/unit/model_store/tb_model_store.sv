@@ -1162,6 +1162,7 @@ module tb_model_store;
 
     phase_same_cycle_drop();
     phase_ready_lost();
+    phase_find_meets_load();
 
     // The pending swap is taken at the next frame start
     start_frame(id);
@@ -1192,6 +1193,7 @@ module tb_model_store;
   // Cycles in which two requests meet, seen before the edge
   bit write_meets_load = 0;
   bit find_meets_swap = 0;
+  bit check_meets_load = 0;
 
   always @(posedge clk) begin
     if (rst_n && u_model_store.u_scrubber.rw_held[u_model_store.u_scrubber.rw_head_q]
@@ -1200,6 +1202,8 @@ module tb_model_store;
     end
     if (rst_n && ev_ecc_uncorr_scrub && sof_req && reg_swap_pend && ms_bank0_state == BANK_READY)
       find_meets_swap <= 1'b1;
+    if (rst_n && u_model_store.u_scrubber.ck_valid_q && u_model_store.load_start[0])
+      check_meets_load <= 1'b1;
   end
 
   // A scrub write-back on a free port in the cycle a load starts into its
@@ -1253,6 +1257,41 @@ module tb_model_store;
     check(ms_bank0_state == BANK_READY && ms_load_err_code == LERR_NONE,
           "same-cycle drop: load completes");
     check_bank(0, g0, "same-cycle drop");
+  endtask
+
+  // An uncorrectable word of the READY bank checked in the cycle a load
+  // starts into that bank is not reported: no count, no corrupt bit and no
+  // lost bank. The word is the first read after the walk restarts, so the
+  // first response belongs to it.
+  task automatic phase_find_meets_load();
+    int level;
+    int lane;
+    int addr;
+    int lost_before = n_lost;
+    int uncorr_before = n_uncorr;
+    longint timeout;
+
+    check(ms_bank0_state == BANK_READY && ms_bank1_state == BANK_EMPTY,
+          "find and load: bank 0 READY, bank 1 EMPTY");
+    exp_uncorr = 0;
+    check_meets_load = 0;
+    next_scrub_word(level, lane, addr);
+    poison(level, lane, addr, 4, 31);
+    set_load(g1);
+    reg_scrub_interval = 1;
+    timeout = cycle + 2000;
+    while (!mnt_rsp_valid && cycle < timeout) @(negedge clk);
+    @(posedge clk);
+    load_sched = 1;
+    cycles(4);
+    wait_idle("find and load");
+    scrub_stop();
+    check(check_meets_load, "find and load: the word was checked in the cycle the load started");
+    check(exp_uncorr == 1 && n_uncorr == uncorr_before,
+          "find and load: the uncorrectable word was read and not counted");
+    check(n_lost == lost_before && ms_bank_corrupt == 2'b00 && ms_bank0_state == BANK_READY,
+          "find and load: no lost bank, no corrupt bit, the load completes");
+    check_bank(0, g1, "find and load");
   endtask
 
   // An uncorrectable word in the READY bank empties it, with a swap pending,
