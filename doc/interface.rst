@@ -93,9 +93,8 @@ high at edges e0 + L + 1 to e0 + L + TW. L depends on nothing but the build.
 Ports
 -----
 
-Every port is synchronous to ``clk``. ``rst_n`` is asynchronous and active low.
-It is released inside the block through a two-flop synchronizer, so the block
-ignores its inputs for the first three edges after release.
+Every port is synchronous to ``clk``. ``rst_n`` is asynchronous and active low
+(see `Reset`_).
 
 .. list-table::
    :header-rows: 1
@@ -177,6 +176,27 @@ ignores its inputs for the first three edges after release.
      - 1
      - level interrupt, OR of ``IRQ_STATUS & IRQ_ENABLE``, registered
 
+Reset
+~~~~~
+
+Asserting ``rst_n`` resets the block at once. Its release passes through a
+two-flop synchronizer. Let edge r be the first rising edge of ``clk`` at which
+the synchronizer samples ``rst_n`` high. The block is held in reset through
+edge r + 1 and runs from edge r + 2. When ``rst_n`` rises within the
+synchronizer's recovery time before an edge, either that edge or the next one
+is edge r.
+
+- Beats transferred at edges r and r + 1 are ignored, exactly as during reset.
+  They are not checked or counted, and a ``tuser`` beat among them starts no
+  frame.
+- From edge r + 2 every beat is taken. ``CNT_STRAY`` counts every beat from
+  that edge up to the first ``tuser`` beat.
+- An APB transfer must complete at edge r + 3 or later. The outcome of an
+  earlier one is not specified.
+
+``s_axis_tready`` is 1 throughout, so a sensor that must not lose a beat sends
+its first beat no earlier than the fourth edge after ``rst_n`` rises.
+
 AXI4 subset
 ~~~~~~~~~~~
 
@@ -216,15 +236,17 @@ completed earlier, or one whose part of the last line was already passed) is
 scored, and its tile record is written in record mode 2. A ``tuser`` beat always
 starts a new frame, so a missing line discards the old frame and the same
 beat is beat 0 of line 0 of the new one. A ``tuser`` beat that also has
-``tlast`` is a short line of the new frame. Every beat after reset, an accepted frame or a
-discarded frame until the next ``tuser`` is stray: it is counted in
-``CNT_STRAY`` and dropped. A discarded frame is counted by its cause, raises
-``IRQ_DISCARD``, leaves history and persistence as they were and produces no
-decision and no record. It still increments the frame number.
+``tlast`` is a short line of the new frame. Every beat after reset (from edge
+r + 2, see `Reset`_), an accepted frame or a discarded frame until the next
+``tuser`` is stray: it is counted in ``CNT_STRAY`` and dropped. A discarded
+frame is counted by its cause, raises ``IRQ_DISCARD``, leaves history and
+persistence as they were and produces no decision and no record. It still
+increments the frame number.
 
-Pixel frames that start while injection is requested or running are dropped
-whole (see `Feature injection`_). Their beats are not checked, are not
-counted as stray, and each such frame is counted once in ``CNT_INJ_DROP``.
+Pixel frames that start while an accepted injection request is pending or
+running are dropped whole (see `Feature injection`_). Their beats are not
+checked, are not counted as stray, and each such frame is counted once in
+``CNT_INJ_DROP``.
 
 Pixel processing
 ----------------
@@ -546,14 +568,16 @@ these hold:
 
 - ``SCRUB_INT`` is not 0 and at least ``SCRUB_INT`` cycles have passed since
   its previous read (0 stops the scrubber);
-- the walk's bank is scrubbed and no load starts into it in that cycle;
+- the walk's bank is scrubbed;
+- the cycle does not follow the write edge of a ``CTRL.LOAD``, whether or not
+  that command starts a load;
 - no rewrite of its own is waiting;
 - no tree evaluation and no loader write uses the word's memory in that cycle.
 
-Reads are pipelined, so with no tree evaluation, no load and no correctable
-word they are exactly ``SCRUB_INT`` cycles apart for every interval from 1,
-and a pass over S scrubbed banks takes S * W * ``SCRUB_INT`` cycles (3,968
-cycles for both banks at the small build and an interval of 1).
+Reads are pipelined, so with no tree evaluation, no load or ``CTRL.LOAD`` and
+no correctable word they are exactly ``SCRUB_INT`` cycles apart for every
+interval from 1, and a pass over S scrubbed banks takes S * W * ``SCRUB_INT``
+cycles (3,968 cycles for both banks at the small build and an interval of 1).
 
 The walk starts at word 0 of bank 0 after reset and keeps its place while
 ``SCRUB_INT`` is 0. Until the scrubber's first read it therefore waits at word
@@ -562,8 +586,8 @@ and loader writes are not timed at the ports, so while they run the schedule
 is bounded rather than fixed:
 
 - every scored tile holds the scrubber back by at most
-  (``DEPTH`` + 1) * (``TREES/LANES`` + 2) cycles, and every beat of a load by
-  at most one;
+  (``DEPTH`` + 1) * (``TREES/LANES`` + 2) cycles, and every beat of a load or
+  ``CTRL.LOAD`` write by at most one;
 - let k be the number of words the walk reads before a given word. Before
   the first read after reset, k follows from the walk order. Otherwise k is at
   most 2 * W - 1, from any point of the walk, as long as the word's bank stays
@@ -578,16 +602,16 @@ is bounded rather than fixed:
 - an uncorrectable word in a LIVE or RETIRING bank is found again on every
   pass, no sooner than W * ``SCRUB_INT`` cycles after its previous find.
 
-A correctable word is rewritten with its corrected code word. The rewrite
-goes ahead of the scrubber's next read and is made 5 cycles after the read
-when no tree evaluation or loader write meets it. It delays the reads after it
-by at most one cycle. The word is counted in ``CNT_ECC_CORR`` when the rewrite
-is made. A load that starts into the bank before the rewrite is made, or in
-the same cycle, drops the rewrite, which is then not counted, so the loader
-owns the bank from its first cycle. A bank that becomes EMPTY before the
+A correctable word is rewritten with its corrected code word. The rewrite goes
+ahead of the scrubber's next read and is made 5 cycles after the read when no
+tree evaluation, loader write or ``CTRL.LOAD`` meets it. It delays the reads
+after it by at most one cycle. The word is counted in ``CNT_ECC_CORR`` when the
+rewrite is made. A load that starts into the bank before the rewrite is made,
+or in the same cycle, drops the rewrite, which is then not counted, so the
+loader owns the bank from its first cycle. A bank that becomes EMPTY before the
 rewrite drops it the same way. A word read from a bank that stops being
-scrubbed or starts loading before the read's result is checked is not
-reported at all.
+scrubbed or starts loading before the read's result is checked is not reported
+at all.
 
 An uncorrectable word found by the scrubber or by a tree evaluation is counted in
 ``CNT_ECC_UNCORR`` and sets the bank's sticky corrupt bit, which only a
@@ -737,8 +761,8 @@ We hand the pipeline over from pixel frames to injected frames as follows:
 
 - The pixel frame in progress when the request is written finishes normally.
   A pixel frame whose ``tuser`` beat is transferred at or after the edge of
-  the request is dropped, and so is every pixel frame that starts until
-  injection ends.
+  an accepted request is dropped, and so is every pixel frame that starts
+  until injection ends. A refused request drops no frame.
 - Injection starts once no pixel frame is open at the ingress and every
   earlier pixel frame has left the pipeline. A frame that emitted tokens has
   left when its frame end leaves the ensemble, after its decision and records
@@ -1152,7 +1176,7 @@ below means that edge is also the one that transfers the named beat.
    * - ``CTRL.LOAD`` and a ``tuser`` beat with a swap pending
      - The swap is resolved first. The load then targets the bank that is not LIVE after it, which is the old LIVE bank, now RETIRING, and the load waits until no frame holds it.
    * - ``CTRL.INJECT`` and a ``tuser`` beat
-     - A frame whose ``tuser`` beat is transferred at the edge of the request or later is dropped.
+     - A frame whose ``tuser`` beat is transferred at the edge of an accepted request or later is dropped. A refused request raises ``IRQ_INJ_ERR`` and the frame is processed.
    * - ``CTRL.INJECT`` during a pixel frame
      - The frame finishes. Injection starts after its frame end has left the ensemble, or right after it is discarded if none of its tiles was scored.
    * - ``CTRL.INJECT`` while injection is active

@@ -90,7 +90,9 @@ uint64_t beats_transferred();
 uint64_t tready_low_cycles();
 
 // RESET
-void reset(int cycles);
+// rst_n low for cycles edges. release_beats, when given, are driven back to
+// back from the first edge after release, the APB still waits.
+void reset(int cycles, const std::vector<Beat> &release_beats = {});
 
 // MEMORY AND BUS
 struct BusConfig {
@@ -189,6 +191,8 @@ void test_spec_clear_edge();
 void test_spec_pixels();
 void test_spec_inject();
 void test_spec_meet();
+void test_inject_refused();
+void test_reset_release();
 
 }  // namespace tb
 

@@ -1171,6 +1171,8 @@ struct Registrar {
     register_test("spec_pixels", 3000000, test_spec_pixels);
     register_test("spec_inject", 3000000, test_spec_inject);
     register_test("spec_meet", 4000000, test_spec_meet);
+    register_test("inject_refused", 3000000, test_inject_refused);
+    register_test("reset_release", 2000000, test_reset_release);
   }
 } registrar;
 
