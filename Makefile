@@ -8,6 +8,17 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 
+# COMPILER CACHE
+# Verilator's generated makefiles call the cache through OBJCACHE. The cache
+# base is the root, so the mutant runner's copies under build/ hit the entries
+# of the tree they were copied from.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE       ?= ccache
+export CCACHE_DIR     ?= $(abspath $(BUILD_DIR))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_MAXSIZE ?= 20G
+endif
+
 # Unit and top-level tests, each a script that ends with "N passed, M failed"
 UNIT_TESTS := wrappers mul_wide div log2 moments features lane ensemble trigger trigger_env model_store regs recorder injector
 TOP_TESTS  := model stimulus top_small top_default
