@@ -1,4 +1,5 @@
 import ctypes
+import os
 import pathlib
 import subprocess
 
@@ -17,9 +18,13 @@ def lib():
         sources = sorted(MODEL.glob("hbd_ref_*.c"))
         newest = max(p.stat().st_mtime for p in sources + [MODEL / "hbd_ref.h"])
         if not LIB.exists() or LIB.stat().st_mtime < newest:
+            # Several generators start at once in CI, so each links its own
+            # file and renames it into place, never loading a half-written one.
             LIB.parent.mkdir(parents=True, exist_ok=True)
-            subprocess.run(["gcc", "-std=c11", "-O2", "-shared", "-fPIC", "-o", str(LIB)]
+            part = LIB.with_name(f"{LIB.name}.{os.getpid()}")
+            subprocess.run(["gcc", "-std=c11", "-O2", "-shared", "-fPIC", "-o", str(part)]
                            + [str(p) for p in sources] + ["-lquadmath", "-lm"], check=True)
+            os.replace(part, LIB)
         _lib = ctypes.CDLL(str(LIB))
         _lib.hbd_ref_fe_new.restype = ctypes.c_void_p
         _lib.hbd_ref_fe_free.argtypes = [ctypes.c_void_p]
