@@ -34,13 +34,20 @@ if [ ! -f "$flist" ]; then
 fi
 
 # CASES
+# The 4096 x 4096 case serves only the full4k test, so it is made only when
+# that test runs.
 cases=$(ls dv/tests/cases/top_"$build"_*.json 2>/dev/null)
+case " $tests " in
+  *" full4k "*) ;;
+  *) cases=$(echo "$cases" | grep -v '_4k\.json$') ;;
+esac
 if [ -z "$cases" ]; then
   echo "no top-level cases for build $build"
   echo "0 passed, 1 failed"
   exit 1
 fi
-# A case is rebuilt when its description or a generator is newer than its manifest.
+# A case is rebuilt when its description or a generator is newer than its
+# manifest. The generator runs beside the testbench build.
 stale=""
 for j in $cases; do
   manifest=$out/cases/$(basename "$j" .json)/case.txt
@@ -51,12 +58,16 @@ for j in $cases; do
     fi
   done
 done
+rm -f "$out/cases.rc"
 if [ -n "$stale" ]; then
-  python3 dv/tb/tb_cases.py "$out/cases" $stale > "$out/cases.log" 2>&1 || {
-    cat "$out/cases.log"
-    echo "0 passed, 1 failed"
-    exit 1
-  }
+  (
+    python3 dv/tb/tb_cases.py "$out/cases" $stale > "$out/cases.log" 2>&1
+    echo $? > "$out/cases.rc"
+  ) &
+  generator=$!
+else
+  echo 0 > "$out/cases.rc"
+  generator=
 fi
 
 # BUILD
@@ -73,9 +84,16 @@ verilator --binary --timing --assert -j "${TB_JOBS:-0}" -Wno-fatal --timescale 1
   > "$out/build.log" 2>&1 || {
   grep -E '%Error' "$out/build.log" | head -40
   echo "testbench build failed, see $out/build.log"
+  [ -n "$generator" ] && wait "$generator"
   echo "0 passed, 1 failed"
   exit 1
 }
+[ -n "$generator" ] && wait "$generator"
+if [ "$(cat "$out/cases.rc" 2>/dev/null)" != 0 ]; then
+  cat "$out/cases.log"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 
 # RUN
 # Each test is a separate simulation from its own random initial state. They
