@@ -88,8 +88,7 @@ run_task() {
 
   if ! cfg=$(sby --dumpcfg "$sby_file" $task 2>&1); then
     echo "FAIL  $label  cannot read the configuration: $cfg"
-    failed=$((failed + 1))
-    return
+    return 1
   fi
   mode=$(option "$cfg" mode)
   depth=$(option "$cfg" depth)
@@ -98,8 +97,7 @@ run_task() {
   rundir=$(source_dir "$cfg" "$(dirname "$sby_file")")
   if [ -z "$rundir" ]; then
     echo "FAIL  $label  a source in [files] exists neither beside the .sby nor from the root"
-    failed=$((failed + 1))
-    return
+    return 1
   fi
 
   # A bounded task must name its depth, so the note below is never a default.
@@ -109,8 +107,7 @@ run_task() {
     bmc | cover)
       if [ -z "$depth" ]; then
         echo "FAIL  $label  $mode task states no depth in its .sby"
-        failed=$((failed + 1))
-        return
+        return 1
       fi
       if [ "$mode" = bmc ]; then
         bound="bmc, bounded to depth $depth"
@@ -120,8 +117,7 @@ run_task() {
       ;;
     *)
       echo "FAIL  $label  unknown mode '$mode'"
-      failed=$((failed + 1))
-      return
+      return 1
       ;;
   esac
 
@@ -137,18 +133,34 @@ run_task() {
   # sby exits 0 only for a status its .sby expects (PASS unless it sets expect).
   if [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
     echo "FAIL  $label  killed after $limit s  ($bound, $eng)"
-    failed=$((failed + 1))
+    return 1
   elif [ "$rc" -eq 0 ] && [ -n "$status" ]; then
     echo "PASS  $label  $shown  ($bound, $eng)  $seconds s"
-    passed=$((passed + 1))
-  else
-    echo "FAIL  $label  ${status:-no result} rc=$rc  ($bound, $eng)  $seconds s, log ${log#"$root"/}"
-    grep -E "failed assertion|unreached cover|ERROR" "$log" | sed 's/^.*\] /      /' | head -n 5
-    failed=$((failed + 1))
+    return 0
   fi
+  echo "FAIL  $label  ${status:-no result} rc=$rc  ($bound, $eng)  $seconds s, log ${log#"$root"/}"
+  grep -E "failed assertion|unreached cover|ERROR" "$log" | sed 's/^.*\] /      /' | head -n 5
+  return 1
 }
 
 # TASKS
+# Tasks run side by side in a pool of FORMAL_JOBS and report in file order.
+# Each keeps its own wall-clock limit.
+jobs_max=${FORMAL_JOBS:-$(nproc)}
+results=$out/results
+rm -rf "$results"
+mkdir -p "$results"
+order=()
+start_task() {
+  local result=$results/${#order[@]}
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do sleep 1; done
+  order+=("$result")
+  (
+    run_task "$1" "$2" > "$result.txt" 2>&1
+    echo $? > "$result.rc"
+  ) &
+}
+
 for sby_file in "${files[@]}"; do
   if ! tasks=$(sby --dumptasks "$sby_file" 2>&1); then
     echo "FAIL  $sby_file  cannot read the task list: $tasks"
@@ -156,11 +168,21 @@ for sby_file in "${files[@]}"; do
     continue
   fi
   if [ -z "$tasks" ]; then
-    run_task "$sby_file" ""
+    start_task "$sby_file" ""
   else
     for task in $tasks; do
-      run_task "$sby_file" "$task"
+      start_task "$sby_file" "$task"
     done
+  fi
+done
+wait
+
+for result in "${order[@]}"; do
+  cat "$result.txt" 2>/dev/null
+  if [ "$(cat "$result.rc" 2>/dev/null)" = 0 ]; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
   fi
 done
 
