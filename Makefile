@@ -38,7 +38,8 @@ CI_PARTS := coverage mutants top_large top_default top_middle top_small \
 ci:
 	@mkdir -p $(BUILD_DIR)/logs
 	@$(MAKE) --no-print-directory -k $(addprefix run-,$(CI_PARTS)) \
-	  COVERAGE_JOBS=$${COVERAGE_JOBS:-3} MUTANT_JOBS=$${MUTANT_JOBS:-3} TB_JOBS=$${TB_JOBS:-4} || true
+	  COVERAGE_JOBS=$${COVERAGE_JOBS:-3} MUTANT_JOBS=$${MUTANT_JOBS:-3} TB_JOBS=$${TB_JOBS:-4} \
+	  FORMAL_JOBS=$${FORMAL_JOBS:-2} || true
 	@bash dv/summary.sh $(BUILD_DIR)/logs $(CI_PARTS) | tee $(BUILD_DIR)/logs/summary.txt; \
 	  exit $${PIPESTATUS[0]}
 
