@@ -257,20 +257,19 @@ found by a test, a probe or by reasoning.
   small build did not finish in 20 minutes, and the isolated partition failed
   at its base case because its inputs are free at the partition boundary. mcy
   was not tried.
-- The saturated-tile and swap-on-last-beat cover points follow `PEDESTAL` and
-  `FRAME_H` from APB writes and would be misled by a refused apply that
-  changes either. `records_hold` holds the write channel across whole windows,
-  so a hold released while records are still being made is not tested.
+- The saturated-tile and swap-on-last-beat cover points take the pedestal
+  and frame height that the ingress applied to the frame. No CI test makes a
+  refused apply that changes `PEDESTAL` or `FRAME_H`, so this is exercised
+  only by applies that were taken.
 - `a_prdata_known` was removed from the two-state run because it could not
   fail there. X on `apb_prdata` is not checked by any run, because the four-state reset check of `make gates` covers the control outputs only.
 - A pixel decision that misses its trigger time is reported
   (`STATUS.TRIG_LATE`, `CNT_TRIG_LATE`, `IRQ_TRIG_LATE`) and dropped. The
-  trigger unit takes the accepted frame's number from the ingress context at
-  the last beat, and that this context still belongs to the accepted frame is
-  argued from the ingress's 3-cycle context delay, not asserted. The trigger
-  unit test turns off every checker assertion during its stale-decision phase,
-  because Verilator ignores the scope argument of `$assertoff`, and the env
-  test checks that the checker fires the expected number of times.
+  trigger unit test turns off every checker assertion during its stale-decision
+  phase, because Verilator ignores the scope argument of `$assertoff`, and the
+  env test checks that the checker fires the expected number of times. The
+  frame number that the trigger unit times is checked against frame starts
+  counted at the ports only in simulation (`a_last_beat_frame`), not proved.
 - The scrubber reads one word a cycle only while the lane memories'
   maintenance read latency is at most 4 cycles (the scorer's is 3). The large
   build's model-store test checks the scrub read spacing but not a full pass.
@@ -300,9 +299,55 @@ found by a test, a probe or by reasoning.
   thresholds, and the random ensembles never do.
 - The model's own ensemble statistics still use the image's integer
   thresholds, because the model sees only image bytes. No figure uses them.
-- The model cannot time the scrubber. A test reports a full pass, and until
-  then the ECC counters, their interrupts, the corrupt bits and a READY bank
-  holding a planted uncorrectable fault are masked.
+- The model bounds the scrubber rather than timing it, because tree
+  evaluations and loads hold its reads back by amounts the ports do not show.
+  Before the walk's first read after reset its place is known, so the first
+  find is checked to within one interval plus 64 cycles. Otherwise the ECC
+  counters are compared with the model's range, and the bits a find sets are
+  masked until the latest find the specification allows. A lane correction
+  that races the scrubber's rewrite leaves `CNT_ECC_CORR` a range for good (2
+  to 7 at the end of the small build's `scrub` test), so `scrub` would not
+  catch uncounted scrub corrections. The hold-back bound per scored tile and
+  the 64-cycle tolerance of the specification's scrub schedule were chosen
+  with margin and are checked only by the top-level tests passing, not
+  measured on the RTL. The model warns, failing the test, in three cases it
+  cannot predict (a swap while a READY-bank loss is undecided, a decision
+  while a scrub find may mark the LIVE bank corrupt, the scrubber stopped
+  before a planted uncorrectable word is certainly found), which no CI test
+  reaches.
+- The scorer is laid out at the small build at most (`scorer_small`), so
+  three fan-outs of the default build's lane array are timed only before
+  placement: each
+  level's feature-vector register drives the 32:1 feature multiplexer of all
+  16 lanes without a per-lane copy (about 74,000 flops would be needed), the
+  maintenance accept reaches the enable copies of every lane and level (112
+  flops) and returns combinationally to the loader as `mnt_req_ready`, and the
+  maintenance read response is one unregistered 112-way multiplexer from the
+  memory outputs into `sc_rsp_rdata_s3`.
+- The maintenance request and ready between the model store and the scorer
+  form one combinational path across the two units. The scrubber's request
+  level selects the scorer's ready, which returns to the scrubber's read, the
+  loader's take and the lanes' maintenance enables. The path no longer starts
+  at the ingress, because the load start reaches the scrubber registered.
+- Count edges (specification, Count edges) are probed by `spec_clear_edge`
+  for the pixel-beat events and `CNT_TRIGGERS`. The e + 2 edge of `IRQ_SWAP`
+  and the edge of `IRQ_TRIGGER` and `TRIG_LATE` come from reading the RTL,
+  and the `CNT_INJ_DROP` edge is checked only in the register unit test. The
+  edges of decision, record, load and ECC events are left open by the
+  specification.
+- A read of the specification against the top-level suite listed 195 rules
+  that a top-level test can check. 21 are still checked by no top-level test,
+  among them the first failure reported when an image breaks several load
+  rules, an uncorrectable word in a READY bank meeting a swap or a load in the
+  same cycle, a `RING_RD` write in the cycle a record is made, frame-winner
+  ties, DLOGFLUX and DLOGMIN saturation, and rules the ports cannot reach
+  (`RLAST`, `RID`, `BID` and `PPROT` ignored, counter wrap at 2^32).
+- The SymbiYosys tasks have wall-clock limits (300 s), and on a heavily
+  loaded machine `trigger:reach_pulse_small` and `model_store:cover` have run
+  past them, which fails `make formal`.
+- The mutation runner stops a job early by signalling its process number
+  after a 2 s poll. A job that ends in that gap leaves the number free for
+  reuse, so the signal could reach an unrelated process (found by reasoning).
 - `review_no_model` relies on the testbench's random initial state reaching
   the lane memories, which is not visible at the ports.
 
