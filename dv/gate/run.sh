@@ -29,7 +29,7 @@ liberty=$FLOW_HOME/platforms/asap7/lib/NLDM
 # SYNTHESIS
 # The flow's own synthesis, with the macros and defines of syn/config.mk.
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
-  DESIGN_NAME=hbd_top DESIGN_NICKNAME=$nick WORK_HOME="$out" NUM_CORES="$(nproc)" \
+  DESIGN_NAME=hbd_top DESIGN_NICKNAME=$nick WORK_HOME="$out" NUM_CORES="${NUM_CORES:-$(nproc)}" \
   VERILOG_FILES="$(ls "$root"/rtl/hbd_*.v | tr '\n' ' ')" VERILOG_TOP_PARAMS="$params" \
   synth > "$out/synth.log" 2>&1
 if [ $? -ne 0 ] || [ ! -f "$netlist" ]; then
@@ -57,14 +57,18 @@ fi
 
 # FLAT NETLIST FOR VERILATOR
 # Yosys gives every standard cell its Liberty function and flattens the
-# netlist into its own primitives. The macros keep their models.
+# netlist into its own primitives. The macros stay instances (blackboxes
+# here) and Verilator takes their models from syn/models, as in the RTL run:
+# a model flattened without proc loses its memory writes in write_verilog.
+# No process may remain in the flat netlist.
 libs=$(ls "$liberty"/asap7sc7p5t_*_RVT_TT_nldm_*.lib* | grep -v FAKE)
 yosys -q -l "$out/flatten.log" -p "
   $(for lib in $libs; do echo "read_liberty -ignore_miss_func $lib;"; done)
-  read_verilog syn/models/*.v;
+  read_verilog -lib syn/models/*.v;
   read_verilog $netlist;
   hierarchy -top hbd_top;
   flatten;
+  select -assert-none p:*;
   rename hbd_top hbd_top_netlist;
   write_verilog -noattr $out/hbd_top_flat.v" > /dev/null 2>&1
 if [ $? -ne 0 ]; then
