@@ -40,6 +40,7 @@ fi
 echo "netlist $netlist, $(grep -c '_ASAP7_75t_R ' "$netlist") standard cells"
 
 # RESET FROM X IN ICARUS
+# Two checks: the control outputs after release, and prdata in register reads.
 iverilog -g2005 -o "$out/tb_reset.vvp" -s tb_reset \
   dv/gate/tb_reset.v "$netlist" "$stdcell"/*RVT*.v "$stdcell"/empty.v syn/models/*.v \
   > "$out/reset_build.log" 2>&1
@@ -48,7 +49,7 @@ if [ $? -ne 0 ]; then
 else
   vvp -n "$out/tb_reset.vvp" > "$out/reset.log" 2>&1
   grep '^reset: ' "$out/reset.log"
-  if grep -qx 'reset: 1 passed, 0 failed' "$out/reset.log"; then
+  if grep -qx 'reset: 2 passed, 0 failed' "$out/reset.log"; then
     passed=$((passed + 1))
   else
     fail "reset: failed, see $out/reset.log"
