@@ -99,11 +99,18 @@ flow's synthesis and runs two checks on the netlist:
 - Icarus, with the platform's RVT cell models, ``empty.v`` and the macro
   models in ``syn/models``, starts every flop at X, holds reset for eight
   cycles and checks for 64 cycles after release that ``trigger_o``, ``irq_o``
-  and every valid, ready and response output is 0 or 1
+  and every valid, ready and response output is 0 or 1. In the same window
+  it reads 24 registers and one unlisted offset over APB and checks in each
+  access phase that ``apb_prdata`` is known, that ``PSLVERR`` is as
+  expected and, where the build or reset fixes it, the value
   (``dv/gate/tb_reset.v``);
 - Verilator runs a top-level test (``main`` unless ``GATE_TEST`` names
   another) on a flat netlist, in which Yosys has given each cell its Liberty
-  function. ``dv/gate/hbd_top.v`` is a parameter shell that lets ``tb_top``
+  function. The macros stay instances and take their models from
+  ``syn/models``, as in the RTL run with ``-DHBD_ASAP7``: flattened into the
+  netlist without ``proc``, a model's memory loses its writes in
+  ``write_verilog``, so the flattening fails if any process is left.
+  ``dv/gate/hbd_top.v`` is a parameter shell that lets ``tb_top``
   instantiate the netlist.
 
 The bound checkers of ``dv/bind`` refer to RTL signals that the flat netlist
