@@ -261,16 +261,18 @@ of ``hbd_moments`` and ``hbd_features`` that are laid out do not cover their
 glue logic.
 
 The gate-level runs are the steps of ``make gates`` on the small build at
-wip/scorer c670b1e, whose netlist has 213,379 cells. The script's first
-Verilator build was stopped because it grouped the model into a few very
-large compile units, and the build was finished by hand with the options
-that ``dv/gate/run.sh`` now passes. The reset check passed in Icarus with all ten outputs
-known for 64 cycles, and the same testbench with reset held at X fails, as
-it must. The top-level ``smoke`` test on the flat netlist failed 44 of its
-255 checks. Words 0 to 8 of every record were wrong and ``trigger_o`` never
-rose, while the RTL with the same macro models (``-DHBD_ASAP7``) passed all
-255 checks. The cause has not been found. ``main`` on the netlist was
-failing in the same way when it was stopped.
+wip/gate 3545371, whose netlist has 259,595 standard cells. The reset check
+passed in Icarus: all ten control outputs known for 64 cycles, and prdata
+known and as expected in all 24 register reads. ``main`` on the flat
+netlist passed 2105 of 2105 checks (and the onnx scoring 448 of 448), with
+a log identical to that of the RTL with ``-DHBD_ASAP7`` at the same seed;
+``smoke``, run by hand on the same build, passed 257 of 257. The test had
+failed before (wrong record words, ``trigger_o`` never rising) because the
+flattening inlined the macro models without ``proc``, which left every
+macro memory without its writes in the Verilator netlist. The run took
+80 minutes on the loaded shared machine: synthesis 18, Icarus 2,
+flattening 2, the Verilator build 54 (``verilator_bin`` keeps about 8 GB
+while its C++ compiles) and ``main`` 4.
 
 The ASAP7 fast-corner library has timing arcs on its XOR, XNOR and half-adder
 cells that the slow-corner library lacks, and OpenSTA warns (STA-1111) for
