@@ -99,11 +99,18 @@ flow's synthesis and runs two checks on the netlist:
 - Icarus, with the platform's RVT cell models, ``empty.v`` and the macro
   models in ``syn/models``, starts every flop at X, holds reset for eight
   cycles and checks for 64 cycles after release that ``trigger_o``, ``irq_o``
-  and every valid, ready and response output is 0 or 1
+  and every valid, ready and response output is 0 or 1. In the same window
+  it reads 24 registers and one unlisted offset over APB and checks in each
+  access phase that ``apb_prdata`` is known, that ``PSLVERR`` is as
+  expected and, where the build or reset fixes it, the value
   (``dv/gate/tb_reset.v``);
 - Verilator runs a top-level test (``main`` unless ``GATE_TEST`` names
   another) on a flat netlist, in which Yosys has given each cell its Liberty
-  function. ``dv/gate/hbd_top.v`` is a parameter shell that lets ``tb_top``
+  function. The macros stay instances and take their models from
+  ``syn/models``, as in the RTL run with ``-DHBD_ASAP7``: flattened into the
+  netlist without ``proc``, a model's memory loses its writes in
+  ``write_verilog``, so the flattening fails if any process is left.
+  ``dv/gate/hbd_top.v`` is a parameter shell that lets ``tb_top``
   instantiate the netlist.
 
 The bound checkers of ``dv/bind`` refer to RTL signals that the flat netlist
@@ -254,16 +261,18 @@ of ``hbd_moments`` and ``hbd_features`` that are laid out do not cover their
 glue logic.
 
 The gate-level runs are the steps of ``make gates`` on the small build at
-wip/scorer c670b1e, whose netlist has 213,379 cells. The script's first
-Verilator build was stopped because it grouped the model into a few very
-large compile units, and the build was finished by hand with the options
-that ``dv/gate/run.sh`` now passes. The reset check passed in Icarus with all ten outputs
-known for 64 cycles, and the same testbench with reset held at X fails, as
-it must. The top-level ``smoke`` test on the flat netlist failed 44 of its
-255 checks. Words 0 to 8 of every record were wrong and ``trigger_o`` never
-rose, while the RTL with the same macro models (``-DHBD_ASAP7``) passed all
-255 checks. The cause has not been found. ``main`` on the netlist was
-failing in the same way when it was stopped.
+wip/gate 3545371, whose netlist has 259,595 standard cells. The reset check
+passed in Icarus: all ten control outputs known for 64 cycles, and prdata
+known and as expected in all 24 register reads. ``main`` on the flat
+netlist passed 2105 of 2105 checks (and the onnx scoring 448 of 448), with
+a log identical to that of the RTL with ``-DHBD_ASAP7`` at the same seed;
+``smoke``, run by hand on the same build, passed 257 of 257. The test had
+failed before (wrong record words, ``trigger_o`` never rising) because the
+flattening inlined the macro models without ``proc``, which left every
+macro memory without its writes in the Verilator netlist. The run took
+80 minutes on the loaded shared machine: synthesis 18, Icarus 2,
+flattening 2, the Verilator build 54 (``verilator_bin`` keeps about 8 GB
+while its C++ compiles) and ``main`` 4.
 
 The ASAP7 fast-corner library has timing arcs on its XOR, XNOR and half-adder
 cells that the slow-corner library lacks, and OpenSTA warns (STA-1111) for
