@@ -125,6 +125,7 @@ development machine.
 | features correctly rounded against double precision | 99.9997 % of 371,460, worst 0.50004 LSB (one DLOGMIN value next to a tie) | at least 99.9 %, none over 1 LSB | `make accuracy` |
 | decisions in the CI sets | accuracy 100 % of 1,280 (default and small), stress 99.92 % of 1,280 (one disagreement each) | at least 99.9 % | `make test` (top_default, top_small) |
 | two 4096 x 4096 frames | 128 of 128 decisions agree, every record and trigger equal to the model | | `dv/tb/run.sh default full4k` |
+| small-build netlist (259,595 cells) | control outputs known 64 cycles after reset from X, `apb_prdata` known in 24 reads, `main` 2,105 passed, 0 failed | the RTL's result | `make gates` |
 | log2 unit error | at most 0.293 x 2^-32 over 718,545 inputs | below 2^-32 | `make test` (log2) |
 | log2 features exact in the feature unit test | 100 % (default, small, large) | at least 99.9 % | `make test` (features) |
 | scores equal to onnxruntime on the block's features | every valid record | | `make test` (top_*: onnx) |
@@ -206,12 +207,16 @@ the end of their runs), `regs`, `history`, `mul_34x52`, `mul_43x43`, `div`,
 `log2`, `features_flux`, `ensemble` and `scorer_small` (not started). The
 glue logic of `hbd_moments` and `hbd_features` is laid out in no unit.
 
-`make gates` synthesizes the small build, starts the netlist from X in
-Icarus with the ASAP7 cell models and checks that every control output
-(`trigger_o`, `irq_o` and every valid, ready and response output of the AXI
-and APB ports) is known for 64 cycles after reset, which passes. It then
-runs a top-level test on the flattened netlist in Verilator (`main` by
-default, `GATE_TEST` selects another), which fails (see the known issues).
+`make gates` synthesizes the small build (259,595 cells) and starts the
+netlist from X in Icarus with the ASAP7 cell models. Every control output
+(`trigger_o`, `irq_o` and every valid, ready and response output) is known
+for 64 cycles after reset, and `apb_prdata` is known and as expected in 24
+register reads. The `main` test then passes on the netlist flattened from
+the Liberty functions in Verilator (2,105 passed, 0 failed, 432 of 432
+decisions equal to the double-precision ensemble), with a log identical to
+the RTL run with the same macro models. An earlier failure of this run was in
+the flattening, not the netlist: the macro models were inlined without
+`proc`, so no macro memory was ever written.
 
 ## Known issues
 
@@ -234,13 +239,10 @@ found by a test, a probe or by reasoning.
   library has XOR, XNOR and half-adder arcs that the slow-corner library
   lacks (OpenSTA STA-1111), and how the BC figures treat them was not
   checked.
-- The synthesized netlist of the small build fails the top-level `smoke` and
-  `main` tests in `make gates`: every record's words 0 to 8 are wrong and
-  `trigger_o` never rises (smoke 211 passed, 44 failed), while the RTL with
-  the same macro models passes. The cause, in the netlist or in flattening it
-  from the Liberty functions, is not known. That run used the scorer's state
-  before integration, and `dv/gate/run.sh` was not run end to end after its
-  compile options were changed.
+- The gate-level Verilator run of `make gates` is two-state and zero-delay
+  and has no bound checkers, and X is checked only in the Icarus reset run.
+  The run takes about 80 minutes on the shared machine, most of it the
+  Verilator build of the flat netlist, which holds about 8.6 GB.
 - The full design is synthesized and timed only before placement (`make
   synth`). Whether placement keeps the lane array closed, in particular each
   level's feature vector register driving all 16 lanes, is shown only by the
@@ -261,8 +263,7 @@ found by a test, a probe or by reasoning.
   and frame height that the ingress applied to the frame. No CI test makes a
   refused apply that changes `PEDESTAL` or `FRAME_H`, so this is exercised
   only by applies that were taken.
-- `a_prdata_known` was removed from the two-state run because it could not
-  fail there. X on `apb_prdata` is not checked by any run, because the four-state reset check of `make gates` covers the control outputs only.
+
 - A pixel decision that misses its trigger time is reported
   (`STATUS.TRIG_LATE`, `CNT_TRIG_LATE`, `IRQ_TRIG_LATE`) and dropped. The
   trigger unit test turns off every checker assertion during its stale-decision
