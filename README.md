@@ -162,17 +162,20 @@ run were run again at the integrated state.
 | hbd_tree_lane | 14,112 | 680 | 19 | 1,364 |
 | hbd_scorer (with 16 lanes) | 279,241 | 22,921 | 322 | 845 |
 | hbd_ensemble | 30,267 | 5,537 | 0 | 851 |
-| hbd_model_store | 11,843 | 2,046 | 0 | 562 |
+| hbd_model_store | 11,733 | 2,048 | 0 | 806 |
 | hbd_recorder | 14,419 | 2,750 | 4 | 1,054 |
 | hbd_regs | 11,625 | 2,105 | 0 | 971 |
 | hbd_crc32 | 1,461 | 32 | 0 | 1,499 |
 
-`make synth` on the full default build: 502,920 cells, 66,293 flops and 341
-macros with the flow's stock memory limit, worst slack +488 ps (TNS 0), on
-the path from `apb_paddr[4]` to a counter register of `hbd_regs`. This run
-was made at the scorer's timing fix, before the feature-format, register and
-scrubber changes were merged, and those units are in the table above at
-their current state.
+`make synth` on the full default build: 513,166 cells, 67,917 flops and 341
+macros with the flow's stock memory limit, worst slack +567 ps (TNS 0), on
+the path from `apb_paddr[11]` to a counter register of `hbd_regs`. The run
+was made at main a9653eb, with the feature formats, the register split and
+the pipelined scrubber merged, and before the registered load start, the
+accepted-injection drop, the count-edge registers and the registered frame
+number were added. Those changes add registers on paths that met timing.
+`hbd_model_store` was run again after its change (table above), and
+`hbd_ingress` and the register file were not.
 
 These figures are before placement, buffering and clock-tree synthesis.
 
@@ -244,11 +247,10 @@ found by a test, a probe or by reasoning.
   The run takes about 80 minutes on the shared machine, most of it the
   Verilator build of the flat netlist, which holds about 8.6 GB.
 - The full design is synthesized and timed only before placement (`make
-  synth`). Whether placement keeps the lane array closed, in particular each
-  level's feature vector register driving all 16 lanes, is shown only by the
-  layout of the scorer at the small build. Keeping the lane hierarchy raised
-  the full design from 470,416 cells (an earlier diagnostic run) to 502,920,
-  and the cause was not analysed.
+  synth`), and its last run predates the latest small register changes
+  (see Synthesis). Keeping the lane hierarchy raised the full design from
+  470,416 cells (an earlier diagnostic run) to over 500,000, and the cause
+  was not analysed.
 - Verilator puts no coverage point on continuous assignments, so `assign`
   statements are not measured, and toggle, expression and FSM coverage were
   not run. `make coverage` does not build the middle and large top-level
