@@ -93,7 +93,9 @@ TREES / LANES, so the large build's L is above it.
 The test command is `make ci`, which `.ci/run` calls after it installs the
 Python packages of `dv/requirements.txt` (NumPy, onnx and onnxruntime). The
 tools it needs (Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
-eqy) must be on PATH, and a missing one fails the run. `make ci` runs every
+eqy) must be on PATH, and a missing one fails the run. `.ci/run` also
+installs ccache when it is missing, and the Verilator compiles then go
+through a cache in `build/ccache`, which the mutant copies share. `make ci` runs every
 part below to its end and closes with one `N passed, M failed` line:
 
 - `make lint`: Verilator `-Wall` and slang on the four builds;
@@ -185,7 +187,8 @@ These figures are before placement, buffering and clock-tree synthesis.
 one configuration (`syn/config.mk`) and one constraint file
 (`syn/constraint.sdc`: 2,778 ps clock, input and output delays of 30 % of
 the period on every port), and `syn/pnr_summary.py` prints the sign-off
-table. The sub-units of `hbd_moments` and `hbd_features` are laid out
+table. "Current" in the state column means that the unit's logic has not
+changed since its layout, and a commit names an older state. The sub-units of `hbd_moments` and `hbd_features` are laid out
 separately and `hbd_scorer` only at the small build, because the full design
 is far beyond what the flow routes here (`doc/physical.rst`). No timing
 exception is used. Every row below has every net routed, no router
@@ -194,7 +197,7 @@ violation and a TNS of 0 at both corners. Slack is in ps.
 | unit | parameters | RTL state | cells | macros | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---:|---:|---:|---:|---:|---:|
 | crc32 | none | current | 1,572 | 0 | 1,333 | 176 | 1,670 | 77 |
-| ingress | default build | current | 4,641 | 0 | 899 | 57 | 1,016 | 29 |
+| ingress | default build | 6cc11af, before the frame-number register and the accepted-injection drop | 4,641 | 0 | 899 | 57 | 1,016 | 29 |
 | recorder | default build | current | 15,312 | 4 | 797 | 72 | 1,374 | 1.5 |
 | trigger | default build | current | 440 | 0 | 1,585 | 99 | 1,785 | 44 |
 | rst_sync | none | current | 9 | 0 | 1,764 | 73 | 1,861 | 34 |
@@ -204,9 +207,9 @@ violation and a TNS of 0 at both corners. Slack is in ps.
 | moments_mul | 18x25 | current | 2,992 | 0 | 740 | 62 | 1,393 | 30 |
 | moments_acc | W 52, IN_W 43 | current | 2,620 | 0 | 219 | 104 | 703 | 52 |
 | features_adder | W 88 | current | 1,621 | 0 | 1,656 | 60 | 1,809 | 28 |
+| model_store | default build | a9653eb, before the registered load start | 12,165 | 0 | 288 | 83 | 748 | 35 |
 
-Not laid out yet: `tree_lane`, `injector` and `model_store` (stopped before
-the end of their runs), `regs`, `history`, `mul_34x52`, `mul_43x43`, `div`,
+Not laid out yet: `tree_lane` (see below), `injector`, `regs`, `history`, `mul_34x52`, `mul_43x43`, `div`,
 `log2`, `features_flux`, `ensemble` and `scorer_small` (not started). The
 glue logic of `hbd_moments` and `hbd_features` is laid out in no unit.
 
