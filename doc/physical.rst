@@ -247,18 +247,34 @@ table, and a unit whose RTL changed later is reported at that state.
      - 52
      - 0
      - 0
+   * - ``model_store``
+     - main a9653eb
+     - 12,165
+     - 0
+     - 288
+     - 83
+     - 748
+     - 35
+     - 0
+     - 0
 
 Every row passes. The worst setup path of most units is the recovery check
 from ``rst_n`` to an asynchronous set or reset pin. In ``moments_acc`` it is
 the combinational path from the ``f4_col`` inputs to the ``f4_sum`` outputs,
 which carries both port delays because the unit is laid out alone.
 
-The other units were not laid out. ``tree_lane`` was stopped in macro
-placement when time ran out, and ``injector``, ``regs``, ``model_store``,
-``history``, both multipliers, ``div``, ``log2``, ``features_flux``,
-``ensemble`` and ``scorer_small`` did not finish or did not start. The units
-of ``hbd_moments`` and ``hbd_features`` that are laid out do not cover their
-glue logic.
+The ``model_store`` row is the state before the load start was registered
+ahead of the scrubber. Its worst WC setup path is the recovery check from
+``rst_n`` to an asynchronous set pin of the loader's CRC register.
+
+The other units were not laid out. ``tree_lane`` reached global routing and
+was stopped while the router was still removing overflow, after more than 30
+congestion iterations and about 90 minutes, with the ``clk`` non-default rule
+dropped to relieve congestion. ``regs`` was in detailed routing with two
+violations left when it was stopped. ``injector``, ``history``, both
+multipliers, ``div``, ``log2``, ``features_flux``, ``ensemble`` and
+``scorer_small`` did not start. The units of ``hbd_moments`` and
+``hbd_features`` that are laid out do not cover their glue logic.
 
 The gate-level runs are the steps of ``make gates`` on the small build at
 wip/gate 3545371, whose netlist has 259,595 standard cells. The reset check
