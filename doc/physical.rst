@@ -257,6 +257,16 @@ table, and a unit whose RTL changed later is reported at that state.
      - 35
      - 0
      - 0
+   * - ``regs``
+     - main a9653eb
+     - 12,379
+     - 0
+     - 829
+     - 82
+     - 1,061
+     - 35
+     - 0
+     - 0
 
 Every row passes. The worst setup path of most units is the recovery check
 from ``rst_n`` to an asynchronous set or reset pin. In ``moments_acc`` it is
@@ -264,14 +274,14 @@ the combinational path from the ``f4_col`` inputs to the ``f4_sum`` outputs,
 which carries both port delays because the unit is laid out alone.
 
 The ``model_store`` row is the state before the load start was registered
-ahead of the scrubber. Its worst WC setup path is the recovery check from
+ahead of the scrubber, and the ``regs`` row the state before the count-edge
+registers. Its worst WC setup path is the recovery check from
 ``rst_n`` to an asynchronous set pin of the loader's CRC register.
 
 The other units were not laid out. ``tree_lane`` reached global routing and
 was stopped while the router was still removing overflow, after more than 30
 congestion iterations and about 90 minutes, with the ``clk`` non-default rule
-dropped to relieve congestion. ``regs`` was in detailed routing with two
-violations left when it was stopped. ``injector``, ``history``, both
+dropped to relieve congestion. ``injector``, ``history``, both
 multipliers, ``div``, ``log2``, ``features_flux``, ``ensemble`` and
 ``scorer_small`` did not start. The units of ``hbd_moments`` and
 ``hbd_features`` that are laid out do not cover their glue logic.

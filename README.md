@@ -137,9 +137,9 @@ development machine.
 | middle and large builds at the top level | every record, trigger and register equal to the model | | `make test` (top_middle, top_large) |
 | record-buffer overflow with AW, W or B held in record modes 0, 1 and 2 | the first 9 records written and the rest dropped and counted | no record lost uncounted | `make test` (top_*: records_hold) |
 | scrub pass time | 2 x W x SCRUB_INT cycles at intervals 1, 2 and 8 | one word every SCRUB_INT cycles | `make test` (model_store) |
-| code coverage | 100.0 % of 3,397 lines and 99.9 % of 2,021 branches, 13 exclusions with reasons, the corner-case cover points hit | 90 % of lines and of branches | `make coverage` |
+| code coverage | 99.9 % of 3,420 lines and 99.9 % of 2,029 branches, 13 exclusions with reasons, the corner-case cover points hit | 90 % of lines and of branches | `make coverage` |
 | mutation campaign | 29 of 30 killed, 1 waived (m14), none survived | a survivor gets a test, at most two waived | `make mutants` |
-| `make ci` wall time | 49 minutes, with a layout and a synthesis run sharing the machine | about 30 minutes | `.ci/run` |
+| `make ci` wall time | 45 minutes on a clean clone with a cold compiler cache, with three layouts sharing the machine | about 30 minutes | `.ci/run` |
 
 ## Synthesis
 
@@ -208,9 +208,12 @@ violation and a TNS of 0 at both corners. Slack is in ps.
 | moments_acc | W 52, IN_W 43 | current | 2,620 | 0 | 219 | 104 | 703 | 52 |
 | features_adder | W 88 | current | 1,621 | 0 | 1,656 | 60 | 1,809 | 28 |
 | model_store | default build | a9653eb, before the registered load start | 12,165 | 0 | 288 | 83 | 748 | 35 |
+| regs | default build | a9653eb, before the count-edge registers | 12,379 | 0 | 829 | 82 | 1,061 | 35 |
 
-Not laid out yet: `tree_lane` (see below), `injector`, `regs`, `history`, `mul_34x52`, `mul_43x43`, `div`,
-`log2`, `features_flux`, `ensemble` and `scorer_small` (not started). The
+Not laid out yet: `tree_lane`, whose run was stopped in global routing
+while the router was still removing overflow after about 90 minutes, and
+`injector`, `history`, `mul_34x52`, `mul_43x43`, `div`, `log2`,
+`features_flux`, `ensemble` and `scorer_small`, which did not start. The
 glue logic of `hbd_moments` and `hbd_features` is laid out in no unit.
 
 `make gates` synthesizes the small build (259,595 cells) and starts the
@@ -237,14 +240,14 @@ found by a test, a probe or by reasoning.
   is a function of the integer N_A and a quantile taken between repeated
   training values can land on it.
 - Timing closure with layout is incomplete. `make pnr` has laid out and
-  signed off 11 units, but the tree lane, the scorer, the divider, the
-  multipliers, log2, the history, the feature engine's flux unit, the
-  ensemble, the injector, the model store and the registers have not been
-  laid out (see Layout). The recorder's BC hold slack is only 1.5 ps (the
-  removal check from `rst_n` to `rec_ring_wr[7]`). The ASAP7 fast-corner
-  library has XOR, XNOR and half-adder arcs that the slow-corner library
-  lacks (OpenSTA STA-1111), and how the BC figures treat them was not
-  checked.
+  signed off 13 units, but the tree lane (congested in global routing), the
+  scorer, the divider, the multipliers, log2, the history, the feature
+  engine's flux unit, the ensemble and the injector have not been laid out
+  (see Layout), and the ingress, model store and register rows predate small
+  register changes. The recorder's BC hold slack is only 1.5 ps (the removal
+  check from `rst_n` to `rec_ring_wr[7]`). The ASAP7 fast-corner library has
+  XOR, XNOR and half-adder arcs that the slow-corner library lacks (OpenSTA
+  STA-1111), and how the BC figures treat them was not checked.
 - The gate-level Verilator run of `make gates` is two-state and zero-delay
   and has no bound checkers, and X is checked only in the Icarus reset run.
   The run takes about 80 minutes on the shared machine, most of it the
