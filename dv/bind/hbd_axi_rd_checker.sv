@@ -90,7 +90,9 @@ module hbd_axi_rd_checker #(
         if (burst_beats.size() == 0) begin
           fail("R beat with no burst outstanding");
         end else begin
-          if (m_axi_rlast != (beat_in_burst + 1 == burst_beats[0])) begin
+          // A testbench that drives a wrong rlast on purpose sets +rlast_free,
+          // because the block does not count with rlast.
+          if (m_axi_rlast != (beat_in_burst + 1 == burst_beats[0]) && !$test$plusargs("rlast_free")) begin
             fail("rlast does not match arlen");
           end
           beat_in_burst++;

@@ -88,20 +88,36 @@ module hbd_top_checker #(
   assign apb_access = apb_psel && apb_penable;
 
   // BOOKKEEPING
-  logic [3:0] rd_open;  // read bursts accepted and not yet ended by rlast
+  logic [3:0] rd_open;  // read bursts accepted and not yet ended by their last beat
+  logic [7:0] rd_len[8];  // arlen of each open burst, oldest at rd_head
+  logic [2:0] rd_head;
+  logic [2:0] rd_tail;
+  logic [7:0] r_beat;  // beats of the oldest open burst so far
+  logic r_end;
   logic [4:0] w_beat;  // write beats of the current burst so far
   logic [1:0] aw_open;  // write addresses awaiting their response
   logic [1:0] w_done;  // complete write bursts awaiting their response
   logic [8:0] trig_run;  // cycles trigger_o has been high
 
+  // Bursts end by their length, because the block does not count with rlast.
+  assign r_end = r_hs && r_beat == rd_len[rd_head];
+
+  always_ff @(posedge clk) if (ar_hs) rd_len[rd_tail] <= m_axi_arlen;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_open <= '0;
+      rd_head <= '0;
+      rd_tail <= '0;
+      r_beat  <= '0;
       w_beat  <= '0;
       aw_open <= '0;
       w_done  <= '0;
     end else begin
-      rd_open <= rd_open + 4'(ar_hs) - 4'(r_hs && m_axi_rlast);
+      rd_open <= rd_open + 4'(ar_hs) - 4'(r_end);
+      if (ar_hs) rd_tail <= rd_tail + 3'd1;
+      if (r_end) rd_head <= rd_head + 3'd1;
+      if (r_hs) r_beat <= r_end ? 8'd0 : r_beat + 8'd1;
       if (w_hs) w_beat <= m_axi_wlast ? 5'd0 : w_beat + 5'd1;
       aw_open <= aw_open + 2'(aw_hs) - 2'(b_hs);
       w_done  <= w_done + 2'(w_hs && m_axi_wlast) - 2'(b_hs);
@@ -177,7 +193,7 @@ module hbd_top_checker #(
 
   a_ar_within_limit :
   assert property (@(posedge clk) disable iff (!rst_n) ar_hs |-> 32'(rd_open) < RD_OUTSTANDING ||
-      (r_hs && m_axi_rlast));
+      r_end);
 
   // AXI READ DATA (slave side, checks the testbench memory)
   a_r_needs_request :

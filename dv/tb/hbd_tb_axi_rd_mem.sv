@@ -27,12 +27,14 @@ module hbd_tb_axi_rd_mem (
 
   burst_t queue[$];
   int     beat;
+  bit     beat_last;  // the beat on rdata ends its burst, whatever rlast says
   longint now;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue.delete();
       beat = 0;
+      beat_last = 1'b0;
       now = 0;
       arready <= 1'b0;
       rvalid <= 1'b0;
@@ -48,7 +50,7 @@ module hbd_tb_axi_rd_mem (
 
       // DATA
       if (rvalid && rready) begin
-        if (rlast) begin
+        if (beat_last) begin
           void'(queue.pop_front());
           beat = 0;
         end else begin
@@ -64,7 +66,9 @@ module hbd_tb_axi_rd_mem (
           rvalid <= 1'b1;
           rdata <= data;
           rresp <= resp[1:0];
-          rlast <= (beat == queue[0].len);
+          beat_last = beat == queue[0].len;
+          rlast <= tb_rlast(beat_last);
+          rid <= 4'(tb_resp_id(CH_R));
         end else begin
           rvalid <= 1'b0;
         end

@@ -68,6 +68,7 @@ module hbd_tb_axi_wr_mem (
         resp = tb_mem_wburst(addr_queue.pop_front());
         bvalid <= 1'b1;
         bresp  <= resp[1:0];
+        bid    <= 4'(tb_resp_id(CH_W));
         data_done = data_done - 1;
         response_due = 1'b0;
       end

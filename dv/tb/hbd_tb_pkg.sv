@@ -48,6 +48,7 @@ package hbd_tb_pkg;
   import "DPI-C" context function longint tb_budget();
   import "DPI-C" context function int tb_watchdog(input longint edge_n);
   import "DPI-C" context function int tb_final();
+  import "DPI-C" context function int tb_apb_pprot();
 
   // MEMORY MODEL
   import "DPI-C" context function bit tb_ready(input int channel);
@@ -64,5 +65,9 @@ package hbd_tb_pkg;
   );
   import "DPI-C" context function int tb_mem_wburst(input int addr);
   import "DPI-C" context function void tb_wr_reset();
+
+  // Response fields the block ignores, wrong or non-zero when a test asks
+  import "DPI-C" context function bit tb_rlast(input bit last);
+  import "DPI-C" context function int tb_resp_id(input int channel);
 
 endpackage

@@ -107,7 +107,10 @@ void run_fibers() {
 int rst_left = kResetCycles;     // cycles rst_n is still driven low
 uint64_t hold_until = 0;         // drivers stay idle up to this edge
 uint64_t stream_from = 0;        // the stream driver stays idle up to this edge
+uint64_t apb_from = 0;           // the APB driver stays idle up to this edge
 bool stream_early = false;       // the next release drives beats from its first edge
+bool apb_early = false;          // the next release lets an access complete at edge r + 3
+uint64_t released_at = 0;        // edge r of the last release
 bool in_reset = true;
 
 // APB
@@ -116,6 +119,7 @@ struct ApbOp {
   uint32_t addr = 0;
   uint32_t data = 0;
   uint32_t strb = 0xF;
+  uint32_t pprot = 0;
   bool compare = true;
   bool sync = false;
   int sync_tag = -1;
@@ -138,6 +142,9 @@ std::deque<ApbPtr> apb_queue;
 ApbPtr apb_cur;
 int apb_state = APB_IDLE;
 uint64_t apb_last_edge = 0;
+bool pprot_random = false;
+uint32_t pprot_idle = 0;
+uint32_t pprot_values = 0;  // bit v: an access was driven with pprot v
 uint64_t axis_release = 0;  // a held sync beat may be driven after this edge
 ApbPtr sync_running;          // sync write started and not yet verified
 uint64_t sync_beat_edge = 0;  // edge that transferred its beat
@@ -186,6 +193,11 @@ struct Response {
 std::deque<Response> b_queue;
 uint64_t write_bursts = 0;
 std::set<uint64_t> write_faults;
+int quirks = 0;
+uint64_t rlast_early = 0;
+uint64_t rlast_missing = 0;
+uint64_t rid_driven = 0;
+uint64_t bid_driven = 0;
 
 // RECORDS AND RING
 std::vector<RecordHook> record_hooks;
@@ -379,7 +391,7 @@ bool axis_at(int tag, int line, int beat);
 
 void apb_drive(uint64_t n, svBit *psel, svBit *penable, svBit *pwrite, int *paddr, int *pwdata,
                int *pstrb) {
-  if (apb_state == APB_IDLE && !apb_queue.empty() && n >= hold_until) {
+  if (apb_state == APB_IDLE && !apb_queue.empty() && n >= apb_from) {
     ApbPtr op = apb_queue.front();
     bool go = true;
     // Past one edge after the beat, the beat goes at once and the access
@@ -398,6 +410,8 @@ void apb_drive(uint64_t n, svBit *psel, svBit *penable, svBit *pwrite, int *padd
     if (go) {
       apb_queue.pop_front();
       op->started = true;
+      if (pprot_random) op->pprot = (uint32_t)rand_range(0, 7);
+      pprot_values |= 1u << op->pprot;
       apb_cur = op;
       apb_state = APB_SETUP;
     }
@@ -459,6 +473,13 @@ void wr_async(uint32_t addr, uint32_t data) {
 
 void ctrl(int bit) { wr(HBD_REG_CTRL, HBD_BIT(bit)); }
 
+void apb_pprot_random(bool on) {
+  pprot_random = on;
+  pprot_idle = 0;
+}
+
+uint32_t apb_pprot_values() { return pprot_values; }
+
 uint64_t last_access_edge() { return apb_last_edge; }
 
 // PIXEL STREAM
@@ -513,6 +534,9 @@ bool axis_sync_hold(const AxisItem &it, uint64_t n) {
   ApbPtr op;
   if (apb_cur && apb_cur->sync) op = apb_cur;
   if (!op && !apb_queue.empty() && apb_queue.front()->sync) op = apb_queue.front();
+  // A write meant to land two or more edges before its beat completes
+  // first, and still holds the beat.
+  if (!op && sync_running && sync_running->armed && !sync_beat_edge) op = sync_running;
   if (!op || op->sync_tag != it.tag) return false;
   bool at = it.kind == ITEM_BEATS ? (int)it.index == op->sync_beat
                                   : it.line == op->sync_line && it.beat == op->sync_beat;
@@ -648,15 +672,18 @@ uint64_t beats_transferred() { return beats_total; }
 uint64_t tready_low_cycles() { return tready_low; }
 
 // RESET
-void reset(int cycles, const std::vector<Beat> &release_beats) {
+void reset(int cycles, const std::vector<Beat> &release_beats, bool early_apb) {
   rst_left = cycles;
   block([] { return in_reset; });
   if (!release_beats.empty()) {
     send_beats(release_beats, StreamOpts());
     stream_early = true;
   }
-  block([] { return rst_left == 0 && edge >= hold_until; });
+  apb_early = early_apb;
+  block([] { return rst_left == 0 && edge >= apb_from; });
 }
+
+uint64_t release_edge() { return released_at; }
 
 // MEMORY AND BUS
 namespace {
@@ -695,6 +722,20 @@ void mem_error(uint32_t addr, uint32_t len, bool on) {
 
 void fail_write(uint64_t nth) { write_faults.insert(nth); }
 uint64_t writes_seen() { return write_bursts; }
+
+// The plusarg turns off the read checker's rlast check for the rest of the run.
+void axi_quirks(int mask) {
+  quirks = mask;
+  if (mask & QUIRK_RLAST) {
+    const char *arg[] = {"+rlast_free"};
+    Verilated::commandArgsAdd(1, arg);
+  }
+}
+
+uint64_t rlast_early_beats() { return rlast_early; }
+uint64_t rlast_missing_beats() { return rlast_missing; }
+uint64_t rid_values_driven() { return rid_driven; }
+uint64_t bid_values_driven() { return bid_driven; }
 
 // RECORDS AND RING
 namespace {
@@ -1166,17 +1207,22 @@ extern "C" int tb_cycle(long long edge_n, svBit tready, svBit pready, int prdata
     if (rst_left == 0) {
       hold_until = edge + 1 + kResetIgnore;
       stream_from = stream_early ? edge + 1 : hold_until;
+      apb_from = apb_early ? edge + 3 : hold_until;
       stream_early = false;
+      apb_early = false;
     }
   } else {
     *rst_n = 1;
-    if (in_reset) hbd_ref_release(ref, edge + 1);
+    if (in_reset) {
+      released_at = edge + 1;
+      hbd_ref_release(ref, released_at);
+    }
     in_reset = false;
   }
 
   // DRIVE FOR THE NEXT CYCLE
   // The APB goes first, because a write meant to meet a beat releases it.
-  if (in_reset || edge < hold_until) {
+  if (in_reset || edge < apb_from) {
     *psel = 0;
     *penable = 0;
     *pwrite = 0;
@@ -1223,6 +1269,29 @@ extern "C" svBit tb_ready(int channel) {
   double p = channel == 0 ? bus_cfg.ar : channel == 1 ? bus_cfg.r : channel == 2 ? bus_cfg.aw : bus_cfg.w;
   if (p >= 1.0) return 1;
   return rand_unit() < p;
+}
+
+extern "C" int tb_apb_pprot() {
+  if (apb_cur) return (int)apb_cur->pprot;
+  if (pprot_random) pprot_idle = (uint32_t)rand_range(0, 7);
+  return (int)pprot_idle;
+}
+
+// A wrong rlast on about half of the beats, and response IDs 1 to 15.
+extern "C" svBit tb_rlast(svBit last) {
+  if (!(quirks & QUIRK_RLAST) || rand_unit() < 0.5) return last;
+  if (last)
+    rlast_missing++;
+  else
+    rlast_early++;
+  return !last;
+}
+
+extern "C" int tb_resp_id(int channel) {
+  bool read = channel == 1;
+  if (!(quirks & (read ? QUIRK_RID : QUIRK_BID))) return 0;
+  (read ? rid_driven : bid_driven)++;
+  return rand_range(1, 15);
 }
 
 extern "C" int tb_rd_latency() { return rand_range(bus_cfg.rd_lat_min, bus_cfg.rd_lat_max); }

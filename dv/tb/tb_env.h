@@ -53,6 +53,8 @@ bool wr_at(uint32_t addr, uint32_t data, int tag, int line, int beat, int offset
 void wr_async(uint32_t addr, uint32_t data);  // queued, not waited for
 void ctrl(int bit);
 uint64_t last_access_edge();
+void apb_pprot_random(bool on);  // a random pprot on every access, else 0
+uint32_t apb_pprot_values();     // bit v set once an access was driven with pprot v
 
 // PIXEL STREAM
 struct Frame {
@@ -91,8 +93,10 @@ uint64_t tready_low_cycles();
 
 // RESET
 // rst_n low for cycles edges. release_beats, when given, are driven back to
-// back from the first edge after release, the APB still waits.
-void reset(int cycles, const std::vector<Beat> &release_beats = {});
+// back from edge r, the first edge at which rst_n is sampled high. The first
+// APB access completes at edge r + 5, or at r + 3 with early_apb.
+void reset(int cycles, const std::vector<Beat> &release_beats = {}, bool early_apb = false);
+uint64_t release_edge();  // edge r of the last release
 
 // MEMORY AND BUS
 struct BusConfig {
@@ -111,6 +115,13 @@ void mem_get(uint32_t addr, uint8_t *out, size_t len);
 void mem_error(uint32_t addr, uint32_t len, bool on);            // RRESP SLVERR on these beats
 void fail_write(uint64_t nth);  // BRESP SLVERR on the nth write burst counted from reset
 uint64_t writes_seen();
+// Responses that break rules the block must ignore
+enum { QUIRK_RLAST = 1, QUIRK_RID = 2, QUIRK_BID = 4 };
+void axi_quirks(int mask);
+uint64_t rlast_early_beats();    // rlast driven on a beat that is not its burst's last
+uint64_t rlast_missing_beats();  // rlast low on a burst's last beat
+uint64_t rid_values_driven();    // read beats driven with a non-zero rid
+uint64_t bid_values_driven();    // write responses driven with a non-zero bid
 
 // RECORDS
 struct Record {
@@ -193,6 +204,13 @@ void test_spec_inject();
 void test_spec_meet();
 void test_inject_refused();
 void test_reset_release();
+void test_edge_swap();
+void test_edge_trigger();
+void test_edge_counters();
+void test_edge_irq_beats();
+void test_reset_edges();
+void test_port_pprot();
+void test_port_axi();
 
 }  // namespace tb
 

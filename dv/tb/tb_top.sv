@@ -42,6 +42,7 @@ module tb_top #(
   logic [11:0] apb_paddr = '0;
   logic [31:0] apb_pwdata = '0;
   logic [3:0] apb_pstrb = '0;
+  logic [2:0] apb_pprot = '0;
   logic [31:0] apb_prdata;
   logic apb_pready;
   logic apb_pslverr;
@@ -105,7 +106,7 @@ module tb_top #(
       .apb_paddr    (apb_paddr),
       .apb_pwdata   (apb_pwdata),
       .apb_pstrb    (apb_pstrb),
-      .apb_pprot    (3'b000),
+      .apb_pprot    (apb_pprot),
       .apb_prdata   (apb_prdata),
       .apb_pready   (apb_pready),
       .apb_pslverr  (apb_pslverr),
@@ -245,6 +246,7 @@ module tb_top #(
     apb_paddr <= paddr[11:0];
     apb_pwdata <= pwdata;
     apb_pstrb <= pstrb[3:0];
+    apb_pprot <= 3'(tb_apb_pprot());
     s_axis_tvalid <= tvalid;
     s_axis_tdata <= tdata;
     s_axis_tuser <= tuser;
