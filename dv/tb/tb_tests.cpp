@@ -1173,6 +1173,13 @@ struct Registrar {
     register_test("spec_meet", 4000000, test_spec_meet);
     register_test("inject_refused", 3000000, test_inject_refused);
     register_test("reset_release", 2000000, test_reset_release);
+    register_test("edge_swap", 2000000, test_edge_swap);
+    register_test("edge_trigger", 2000000, test_edge_trigger);
+    register_test("edge_counters", 2000000, test_edge_counters);
+    register_test("edge_irq_beats", 2000000, test_edge_irq_beats);
+    register_test("reset_edges", 2000000, test_reset_edges);
+    register_test("port_pprot", 6000000, test_port_pprot);
+    register_test("port_axi", 8000000, test_port_axi);
   }
 } registrar;
 
