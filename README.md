@@ -338,10 +338,12 @@ found by a test, a probe or by reasoning.
   level selects the scorer's ready, which returns to the scrubber's read, the
   loader's take and the lanes' maintenance enables. The path no longer starts
   at the ingress, because the load start reaches the scrubber registered.
-- Count edges (specification, Count edges) are probed by `spec_clear_edge`
-  for the pixel-beat events and `CNT_TRIGGERS`. The e + 2 edge of `IRQ_SWAP`
-  and the edge of `IRQ_TRIGGER` and `TRIG_LATE` come from reading the RTL,
-  and the `CNT_INJ_DROP` edge is checked only in the register unit test. The
+- Count edges (specification, Count edges) are probed at the top level for
+  every pixel-beat event, `CNT_TRIGGERS` and `IRQ_TRIGGER`, with a clear or
+  W1C on each edge around the count edge (`spec_clear_edge`, `edge_swap`,
+  `edge_trigger`, `edge_counters`, `edge_irq_beats`). The edge of
+  `CNT_TRIG_LATE`, `IRQ_TRIG_LATE` and `STATUS.TRIG_LATE` is not probed at the
+  top level, because no stimulus at the ports makes a pixel decision late. The
   edges of decision, record, load and ECC events are left open by the
   specification.
 - A read of the specification against the top-level suite listed 195 rules
@@ -349,8 +351,16 @@ found by a test, a probe or by reasoning.
   among them the first failure reported when an image breaks several load
   rules, an uncorrectable word in a READY bank meeting a swap or a load in the
   same cycle, a `RING_RD` write in the cycle a record is made, frame-winner
-  ties, DLOGFLUX and DLOGMIN saturation, and rules the ports cannot reach
-  (`RLAST`, `RID`, `BID` and `PPROT` ignored, counter wrap at 2^32).
+  ties, DLOGFLUX and DLOGMIN saturation, and counter wrap at 2^32, which the
+  ports cannot reach. That list predates `port_pprot` and `port_axi`, which
+  now check that `PPROT`, `RID` and `BID` are ignored and that `RLAST` is not
+  used for counting.
+- `port_axi` drives a wrong `RLAST` on purpose, so it turns off the read
+  checker's own `RLAST` check (`+rlast_free`) for its run. The top checker
+  ends read bursts by their length in every test.
+- The testbench changes `rst_n` just after a clock edge, so a release within
+  the synchronizer's recovery time before an edge (specification, Reset) is
+  not tested. `reset_release` and `reset_edges` check the edges from r on.
 - The SymbiYosys tasks have wall-clock limits (300 s), and on a heavily
   loaded machine `trigger:reach_pulse_small` and `model_store:cover` have run
   past them, which fails `make formal`.
