@@ -177,6 +177,22 @@ uint64_t hbd_ref_scrub_settled(const hbd_ref_t *r);
    making time has passed are made. Call before hbd_ref_reg_expect. */
 void hbd_ref_advance(hbd_ref_t *r, uint64_t cycle);
 
+/* The open uncorrectable fault of a scrubbed bank is first found at edge
+   cycle, which a test measures at the ports on a repeat of the same
+   stimulus. The find then acts ahead of a swap or a load command at that
+   edge, and it empties the bank only if the bank is still READY then.
+   Returns -1 when the bank holds no such fault or the edge lies outside
+   its find window. */
+int hbd_ref_scrub_found(hbd_ref_t *r, int bank, uint64_t cycle);
+
+/* A pixel frame's record is made the given number of edges after the
+   frame's last beat instead of at its trigger time e0 + L (0 restores
+   that). The block makes
+   it at a time the ports do not show, so a test that meets it with a
+   RING_RD write measures the edge from CNT_REC_MADE and sets it here. A
+   RING_RD write at the record's edge is applied after it. */
+void hbd_ref_rec_frame_delay(hbd_ref_t *r, uint32_t cycles);
+
 /* The timestamp counter holds 0 in the cycle after edge cycle. Without this
    call or a CTRL.TS_LOAD, timestamps are masked. */
 void hbd_ref_ts_origin(hbd_ref_t *r, uint64_t cycle);

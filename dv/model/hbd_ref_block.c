@@ -213,6 +213,8 @@ uint32_t hbd_ref_latency(const hbd_ref_t *r) { return r->latency; }
 int hbd_ref_warnings(const hbd_ref_t *r) { return r->warnings; }
 int hbd_ref_load_causes(const hbd_ref_t *r) { return r->load_causes; }
 
+void hbd_ref_rec_frame_delay(hbd_ref_t *r, uint32_t cycles) { r->rec_delay = cycles; }
+
 void hbd_ref_ts_origin(hbd_ref_t *r, uint64_t cycle) {
   r->ts_known = 1;
   r->ts_base = 0;
@@ -758,6 +760,15 @@ uint64_t hbd_ref_frame(hbd_ref_t *r, uint64_t c0, const uint16_t *pix, int w, in
 }
 
 void hbd_ref_advance(hbd_ref_t *r, uint64_t cycle) {
+  /* A deferred load starts at the edge after its command. Finds up to that
+     edge go ahead of it, and later ones find the bank loading. */
+  if (r->load_cmd && r->load_cmd_cycle < cycle) {
+    uint64_t start = r->load_cmd_cycle + 1;
+
+    if (start > r->now) r->now = start;
+    ref_scrub_resolve(r, start);
+    resolve_load_cmd(r, cycle, 0);
+  }
   if (cycle > r->now) r->now = cycle;
   ref_scrub_resolve(r, r->now);
   events_due(r, cycle);

@@ -217,7 +217,8 @@ void ref_decide(hbd_ref_t *r, const ctx_t *c, tile_t *tiles, uint64_t e0) {
   }
 
   if (c->rmode >= 1 || d.trigger)
-    ref_frame_record(r, c, tiles, win, &d, c->injected ? r->now : e0 + r->latency);
+    ref_frame_record(r, c, tiles, win, &d,
+                     c->injected ? r->now : e0 + (r->rec_delay ? r->rec_delay : r->latency));
 }
 
 /* STATISTICS */

@@ -62,6 +62,7 @@ typedef struct {
   uint64_t fixed_by;   /* correctable: rewritten by this cycle, UINT64_MAX while unknown */
   int resolved;        /* first find certain and applied */
   int ready_seg;       /* the open segment began in a READY bank */
+  uint64_t found_at;   /* edge of the first find when a test gives it, 0 otherwise */
 } sfault_t;
 
 /* ECC event of one tree evaluation, counted between lo and hi. A correction
@@ -228,6 +229,7 @@ struct hbd_ref {
   recq_t pending, buffer;
   int inflight;
   uint64_t last_make;
+  uint32_t rec_delay;  /* pixel frame records after the last beat, 0 for e0 + L */
 
   /* statistics */
   hbd_ref_stats_t stats;

@@ -76,6 +76,7 @@ static uint64_t seg_due_reads(const hbd_ref_t *r, const sfault_t *f, uint64_t re
 }
 
 static uint64_t seg_due(const hbd_ref_t *r, const sfault_t *f) {
+  if (f->found_at) return f->found_at - 1;
   return seg_due_reads(r, f, f->seg_tight ? f->seg_reads + 1u : 2u * bank_words(r));
 }
 
@@ -84,7 +85,10 @@ static uint64_t seg_due(const hbd_ref_t *r, const sfault_t *f) {
 static void finds(const hbd_ref_t *r, const sfault_t *f, uint64_t t, uint32_t *lo, uint32_t *hi) {
   uint64_t l = f->finds_lo, h = f->finds_hi;
 
-  if (f->seg_on && t >= f->seg_early) {
+  if (f->found_at && f->seg_on) {
+    l += t >= f->found_at;
+    h += t >= f->found_at;
+  } else if (f->seg_on && t >= f->seg_early) {
     uint64_t due = seg_due(r, f);
     uint64_t pass_min = bank_words(r) * f->seg_int;
     uint64_t pass_max = seg_due_reads(r, f, 2u * bank_words(r)) - f->seg_start;
@@ -108,7 +112,7 @@ static void seg_close(hbd_ref_t *r, sfault_t *f, uint64_t t) {
   f->finds_lo = lo;
   f->finds_hi = hi;
   f->seg_on = 0;
-  if (f->bits >= 2 && !f->resolved && hi > 0) {
+  if (f->bits >= 2 && !f->resolved && hi > 0 && !f->found_at) {
     r->bank[f->bank].corrupt_maybe = 1;
     if (f->ready_seg) r->lost_maybe++;
   }
@@ -202,7 +206,7 @@ static void resolve_one(hbd_ref_t *r, int bank, int index, uint64_t due) {
     return;
   }
   b->corrupt = 1;
-  if (f->ready_seg) {
+  if (f->found_at ? b->state == BANK_READY_S : f->ready_seg) {
     seg_close(r, f, due + 1);
     f->finds_lo = f->finds_hi = 1;
     f->resolved = 2;
@@ -289,9 +293,23 @@ int ref_ready_loss_open(const hbd_ref_t *r, int bank) {
 
   for (int i = 0; i < b->faults; i++) {
     const sfault_t *f = &r->sf[b->fault[i].id];
-    if (f->bits >= 2 && f->seg_on && f->ready_seg && !f->resolved) return 1;
+    if (f->bits >= 2 && f->seg_on && f->ready_seg && !f->resolved && !f->found_at) return 1;
   }
   return 0;
+}
+
+int hbd_ref_scrub_found(hbd_ref_t *r, int bank, uint64_t cycle) {
+  bank_t *b = &r->bank[bank];
+
+  for (int i = 0; i < b->faults; i++) {
+    sfault_t *f = &r->sf[b->fault[i].id];
+    if (f->bits < 2 || !f->seg_on || f->resolved) continue;
+    if (cycle < f->seg_early || cycle > seg_due(r, f) + 1) return -1;
+    f->found_at = cycle;
+    f->seg_early = cycle - 1;
+    return 0;
+  }
+  return -1;
 }
 
 int ref_corrupt_open(const hbd_ref_t *r, int bank) {
@@ -300,7 +318,7 @@ int ref_corrupt_open(const hbd_ref_t *r, int bank) {
   if (b->corrupt_maybe && !b->corrupt) return 1;
   for (int i = 0; i < b->faults; i++) {
     const sfault_t *f = &r->sf[b->fault[i].id];
-    if (f->bits >= 2 && f->seg_on && !f->resolved && !b->corrupt) return 1;
+    if (f->bits >= 2 && f->seg_on && !f->resolved && !b->corrupt && !f->found_at) return 1;
   }
   return 0;
 }

@@ -1185,6 +1185,87 @@ static void test_count_edges(void) {
   hbd_ref_free(r);
 }
 
+/* EDGES A TEST MEASURES AT THE PORTS */
+/* Bank 0 LIVE and bank 1 READY with a double-bit fault in word 0, then the
+   scrubber on. The walk reads bank 0 first, so the fault is read W-th. */
+static uint64_t ready_fault(hbd_ref_t *r, const uint8_t *img, size_t size) {
+  cyc = 0;
+  load_now(r, 0x10000, img, size);
+  apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_SWAP));
+  hbd_ref_beat(r, cyc += 2, 0, 1, 1);
+  apb(r, HBD_REG_ECC_INJ_WORD, 0);
+  apb(r, HBD_REG_ECC_INJ, 3u | 20u << 8 | HBD_BIT(HBD_ECC_INJ_ARM) | HBD_BIT(HBD_ECC_INJ_DOUBLE));
+  load_now(r, 0x10000, img, size);
+  apb(r, HBD_REG_SCRUB_INT, 1);
+  return cyc + WORDS + 5;
+}
+
+static void test_meet_edges(void) {
+  static uint8_t img[4096];
+  static uint16_t px[256 * 256];
+  size_t size = build_image(img);
+
+  /* a frame start at the find's edge finds the bank gone, one edge earlier takes it */
+  for (int j = -1; j <= 0; j++) {
+    hbd_ref_t *r = hbd_ref_new(16, 512, 4, TREES, DEPTH);
+    uint64_t find = ready_fault(r, img, size);
+    uint32_t st;
+
+    CHECK_EQ(hbd_ref_scrub_found(r, 1, find), 0);
+    apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_SWAP));
+    hbd_ref_beat(r, find + (uint64_t)(int64_t)j, 0, 1, 1);
+    cyc = find + 10;
+    st = reg(r, HBD_REG_STATUS);
+    CHECK_EQ(st >> 12 & 7, j == 0 ? 0 : 3);
+    CHECK_EQ(st >> 8 & 7, j == 0 ? 3 : 0);
+    CHECK_EQ(st >> HBD_STAT_SWAP_PEND & 1, j == 0);
+    CHECK_EQ(st >> HBD_STAT_CORRUPT1 & 1, 1);
+    CHECK_EQ(reg(r, HBD_REG_IRQ_STATUS) >> HBD_IRQ_BANK_LOST & 1, j == 0);
+    CHECK_EQ(hbd_ref_warnings(r), 0);
+    hbd_ref_free(r);
+  }
+
+  /* a load starts the edge after its command: one edge before the find it
+     still meets it, two edges before it drops the word unreported */
+  for (int j = -2; j <= -1; j++) {
+    hbd_ref_t *r = hbd_ref_new(16, 512, 4, TREES, DEPTH);
+    uint64_t find = ready_fault(r, img, size);
+
+    CHECK_EQ(hbd_ref_scrub_found(r, 1, find), 0);
+    CHECK_EQ(hbd_ref_apb_write(r, find + (uint64_t)(int64_t)j, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_LOAD), 0xF), 0);
+    hbd_ref_load_done(r, cyc = find + 100);
+    CHECK_EQ(reg(r, HBD_REG_CNT_ECC_UNCORR), j == -1);
+    CHECK_EQ(reg(r, HBD_REG_IRQ_STATUS) >> HBD_IRQ_BANK_LOST & 1, j == -1);
+    CHECK_EQ(reg(r, HBD_REG_STATUS) >> HBD_STAT_CORRUPT1 & 1, 0);
+    CHECK_EQ(hbd_ref_warnings(r), 0);
+    hbd_ref_free(r);
+  }
+
+  /* a RING_RD write at a frame record's edge comes after it */
+  for (int j = -1; j <= 0; j++) {
+    hbd_ref_t *r = hbd_ref_new(16, 512, 4, TREES, DEPTH);
+    uint8_t exp[256], mask[256];
+    char msg[200];
+    uint64_t e0;
+
+    cyc = 0;
+    load_now(r, 0x10000, img, size);
+    apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_SWAP));
+    apb(r, HBD_REG_RING_SIZE, 2);
+    hbd_ref_rec_frame_delay(r, 150);
+    e0 = hbd_ref_frame(r, cyc + 10, px, 256, 256, 0);
+    cyc = e0 + 200;
+    CHECK_EQ(hbd_ref_rec_write(r, 1, 0, NULL, exp, mask, msg, sizeof(msg)), 1);
+    e0 = hbd_ref_frame(r, cyc + 10, px, 256, 256, 0);
+    CHECK_EQ(hbd_ref_apb_write(r, e0 + 150 + (uint64_t)(int64_t)j, HBD_REG_RING_RD, 1, 0xF), 0);
+    cyc = e0 + 200;
+    CHECK_EQ(reg(r, HBD_REG_CNT_REC_OVERFLOW), j == 0);
+    CHECK_EQ(hbd_ref_rec_pending(r), j == 0 ? 0 : 1);
+    CHECK_EQ(hbd_ref_warnings(r), 0);
+    hbd_ref_free(r);
+  }
+}
+
 int main(void) {
   test_moments();
   test_features();
@@ -1197,6 +1278,7 @@ int main(void) {
   test_load_order();
   test_store_rules();
   test_count_edges();
+  test_meet_edges();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
