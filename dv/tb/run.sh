@@ -11,7 +11,8 @@ review_geometry scrub recorder_t64 recorder_overflow recorder_error store_errors
 review_inject_discard review_no_model review_hist_pending review_inject_decision review_ready_corrupt \
 review_store_rules review_inject_error review_scrub_rate records_hold records_release \
 spec_registers spec_apply spec_persist spec_ring spec_clear_edge spec_pixels spec_inject spec_meet \
-inject_refused reset_release"
+inject_refused reset_release rules_load_order rules_winner_tie rules_dlog_clamp rules_reset_set \
+rules_ring_rd rules_inject_edge rules_inject_handover rules_ready_find"
 # The middle and large builds run a short set, which covers their parameters
 # at the top level without repeating every case of the default build.
 case $build in

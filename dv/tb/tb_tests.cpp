@@ -15,6 +15,17 @@ void test_records_hold();
 void test_records_release();
 }
 
+namespace tb_rules {
+void test_rules_load_order();
+void test_rules_winner_tie();
+void test_rules_dlog_clamp();
+void test_rules_reset_set();
+void test_rules_ring_rd();
+void test_rules_inject_edge();
+void test_rules_inject_handover();
+void test_rules_ready_find();
+}
+
 namespace {
 
 // MEMORY MAP OF THE TESTS
@@ -1173,6 +1184,14 @@ struct Registrar {
     register_test("spec_meet", 4000000, test_spec_meet);
     register_test("inject_refused", 3000000, test_inject_refused);
     register_test("reset_release", 2000000, test_reset_release);
+    register_test("rules_load_order", 4000000, tb_rules::test_rules_load_order);
+    register_test("rules_winner_tie", 2000000, tb_rules::test_rules_winner_tie);
+    register_test("rules_dlog_clamp", 2000000, tb_rules::test_rules_dlog_clamp);
+    register_test("rules_reset_set", 2000000, tb_rules::test_rules_reset_set);
+    register_test("rules_ring_rd", 3000000, tb_rules::test_rules_ring_rd);
+    register_test("rules_inject_edge", 3000000, tb_rules::test_rules_inject_edge);
+    register_test("rules_inject_handover", 2000000, tb_rules::test_rules_inject_handover);
+    register_test("rules_ready_find", 8000000, tb_rules::test_rules_ready_find);
   }
 } registrar;
 
