@@ -1112,6 +1112,16 @@ void test_rules_ready_find() {
       send_idle(10);
       *tag = send_frame(pixel, back_to_back(300));
     });
+    // the find not yet counted at the last read before its count edge shows, and counted at the next
+    uint64_t seen_before = find + (uint64_t)lag - (uint64_t)(j & 1);
+    wait_until(seen_before - 2);
+    uint32_t count_before = rd_raw(HBD_REG_CNT_ECC_UNCORR);
+    uint64_t at_before = last_access_edge();
+    uint32_t count_after = rd_raw(HBD_REG_CNT_ECC_UNCORR);
+    check(at_before == seen_before && count_before == 0 && count_after == 1,
+          "frame start %d edges from the find: CNT_ECC_UNCORR %u at edge %llu and %u two edges later", j, count_before,
+          (unsigned long long)at_before, count_after);
+
     // stop the scrubber before its next pass can find the word again
     wait_until(find + 200);
     wr(HBD_REG_SCRUB_INT, 0);
