@@ -187,10 +187,10 @@ int hbd_ref_scrub_found(hbd_ref_t *r, int bank, uint64_t cycle);
 
 /* A pixel frame's record is made the given number of edges after the
    frame's last beat instead of at its trigger time e0 + L (0 restores
-   that). The block makes
-   it at a time the ports do not show, so a test that meets it with a
-   RING_RD write measures the edge from CNT_REC_MADE and sets it here. A
-   RING_RD write at the record's edge is applied after it. */
+   that). The block makes it at a time the ports do not show, so a test
+   that meets it with a RING_RD write measures the edge from CNT_REC_MADE
+   and sets it here. A RING_RD write at the record's edge is applied after
+   it. */
 void hbd_ref_rec_frame_delay(hbd_ref_t *r, uint32_t cycles);
 
 /* The timestamp counter holds 0 in the cycle after edge cycle. Without this
