@@ -65,8 +65,8 @@ module hbd_lane_level #(
     end
   endgenerate
 
-  // A lane read owns the port. The scorer never grants a maintenance access
-  // in a cycle with a read, so the write gate is only a second guard.
+  // A lane read owns the port. The lane's maintenance copy never makes an
+  // access in a cycle with a read, so the write gate is only a second guard.
   wire lv_ram_en = lv_read | mnt_en;
   wire lv_ram_we = mnt_en & mnt_we & ~lv_read;
   wire [AW-1:0] lv_ram_addr = lv_read ? lv_addr_s0 : mnt_addr;

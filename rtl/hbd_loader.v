@@ -35,6 +35,7 @@ module hbd_loader #(
     rd_rsp_last,
     wr_valid,
     wr_ready,
+    wr_idle,
     wr_level,
     wr_group,
     wr_addr,
@@ -84,6 +85,7 @@ module hbd_loader #(
   // LANE WRITES
   output wr_valid;
   input wr_ready;
+  input wr_idle;  // every write taken so far has reached the memories
   output [LEVEL_W-1:0] wr_level;
   output [GROUP_W-1:0] wr_group;
   output [MEM_AW-1:0] wr_addr;
@@ -226,7 +228,7 @@ module hbd_loader #(
   // A failed load waits one cycle after its abort, because the read master
   // can still hand over a beat in the cycle the failure is found, then
   // flushes the buffer. Every load drains its lane writes before it ends.
-  wire finish = run_q && !wr_valid_q && ((fail_q && !abort_q && !head_valid) || last_q);
+  wire finish = run_q && !wr_valid_q && wr_idle && ((fail_q && !abort_q && !head_valid) || last_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

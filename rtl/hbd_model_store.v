@@ -43,6 +43,7 @@ module hbd_model_store #(
     mnt_req_mask,
     mnt_req_addr,
     mnt_req_wdata,
+    mnt_req_done,
     mnt_rsp_valid,
     mnt_rsp_rdata,
     rd_req_valid,
@@ -122,6 +123,7 @@ module hbd_model_store #(
   output [3:0] mnt_req_mask;
   output [MEM_AW-1:0] mnt_req_addr;
   output [4*CODE_W-1:0] mnt_req_wdata;
+  input mnt_req_done;  // a taken request reached the memories
   input mnt_rsp_valid;
   input [CODE_W-1:0] mnt_rsp_rdata;
 
@@ -374,6 +376,7 @@ module hbd_model_store #(
   // LOADER
   wire                ld_wr_valid;
   wire                ld_wr_ready;
+  wire                ld_wr_idle;
   wire [ LEVEL_W-1:0] ld_wr_level;
   wire [ GROUP_W-1:0] ld_wr_group;
   wire [  MEM_AW-1:0] ld_wr_addr;
@@ -415,6 +418,7 @@ module hbd_model_store #(
       .rd_rsp_last (rd_rsp_last),
       .wr_valid    (ld_wr_valid),
       .wr_ready    (ld_wr_ready),
+      .wr_idle     (ld_wr_idle),
       .wr_level    (ld_wr_level),
       .wr_group    (ld_wr_group),
       .wr_addr     (ld_wr_addr),
@@ -463,6 +467,35 @@ module hbd_model_store #(
   assign mnt_req_wdata   = ld_wr_valid ? ld_wr_data : scrub_req_wdata;
   assign ld_wr_ready     = mnt_req_ready;
   assign scrub_req_ready = mnt_req_ready && !ld_wr_valid;
+
+  // PORT QUEUE
+  // The scorer holds up to three taken requests until their levels are free
+  // of tree evaluations. A load ends only once its last write has left that
+  // queue, because a swap can follow at once and the next frame then reads
+  // the new bank.
+  localparam integer PORT_W = 2;
+
+  reg  [PORT_W-1:0] port_count_q;  // requests queued in the scorer
+  reg  [PORT_W-1:0] ld_pend_q;  // queued requests up to the loader's latest write
+  wire              port_take = mnt_req_valid && mnt_req_ready;
+  wire              ld_take = ld_wr_valid && ld_wr_ready;
+  wire [PORT_W-1:0] port_left = port_count_q - {{(PORT_W - 1) {1'b0}}, mnt_req_done};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_count_q <= {PORT_W{1'b0}};
+      ld_pend_q    <= {PORT_W{1'b0}};
+    end else begin
+      port_count_q <= port_left + {{(PORT_W - 1) {1'b0}}, port_take};
+      if (ld_take) begin
+        ld_pend_q <= port_left + 1'b1;
+      end else if (mnt_req_done && ld_pend_q != {PORT_W{1'b0}}) begin
+        ld_pend_q <= ld_pend_q - 1'b1;
+      end
+    end
+  end
+
+  assign ld_wr_idle = (ld_pend_q == {PORT_W{1'b0}});
 
   // A bank without a model reads model ID 0
   wire [31:0] model_id_shown[0:BANKS-1];

@@ -25,6 +25,7 @@ module hbd_scorer #(
     mnt_req_mask,
     mnt_req_addr,
     mnt_req_wdata,
+    mnt_req_done,
     mnt_rsp_valid,
     mnt_rsp_rdata,
     sr_valid,
@@ -50,8 +51,6 @@ module hbd_scorer #(
   localparam integer QTOK_W = 2 + TILE_IDX_W + FTOK_W;
   localparam integer CTX_FIFO_DEPTH = 4;
   localparam integer CTX_FIFO_CW = $clog2(CTX_FIFO_DEPTH + 1);
-  localparam integer LEVEL_PAD = 1 << LEVEL_W;
-  localparam integer LANE_IDX_W = GROUP_W + 2;
   localparam integer SLOT_LAST_INT = SLOTS - 1;
   localparam [SLOT_W-1:0] SLOT_LAST = SLOT_LAST_INT[SLOT_W-1:0];
 
@@ -89,6 +88,7 @@ module hbd_scorer #(
   input [3:0] mnt_req_mask;
   input [MEM_AW-1:0] mnt_req_addr;
   input [4*CODE_W-1:0] mnt_req_wdata;
+  output mnt_req_done;  // a taken request reached the memories
   output mnt_rsp_valid;
   output [CODE_W-1:0] mnt_rsp_rdata;
 
@@ -218,9 +218,7 @@ module hbd_scorer #(
   // of the read enable and {bank, slot} prefix, so they are driven one stage
   // early, from the issue values for group 0 and from stage 3d - 1 for the
   // others.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [         LEVELS-1:0] sc_read;  // read by the bound checker
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [         LEVELS-1:0] sc_read;  // lane reads in this cycle
   wire [         LEVELS-1:0] sc_read_next;
   wire [LEVELS*PREFIX_W-1:0] sc_prefix_next;
   wire                       sc_model_next = sc_tag_s[3*DEPTH-1][TAG_BANK_VALID];
@@ -280,53 +278,98 @@ module hbd_scorer #(
     end
   endgenerate
 
-  // MAINTENANCE REQUEST
-  // A request is accepted when the addressed group will not read in the
-  // next cycle, and the access itself happens in that cycle. Every lane
-  // registers the request for itself.
-  wire [LEVEL_PAD-1:0] sc_read_next_pad;
+  // MAINTENANCE QUEUE
+  // A taken request waits in a two-entry skid buffer, so ready is a register
+  // and never depends on the request. The head goes to a copy in every lane,
+  // and each copy makes the access in the first cycle in which its level has
+  // no lane read. The reference copy here decides the same from the same
+  // registers and moves the head on.
+  localparam [LEVELS-1:0] LEVEL_ONE = 1;
 
+  wire [LANES-1:0] sc_mnt_req_lanes;
+
+  genvar lane;
   generate
-    if (LEVEL_PAD > LEVELS) begin : g_level_pad
-      assign sc_read_next_pad = {{(LEVEL_PAD - LEVELS) {1'b0}}, sc_read_next};
-    end else begin : g_level_full
-      assign sc_read_next_pad = sc_read_next;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_mnt_lanes
+      localparam integer GROUP = lane >> 2;
+      localparam [GROUP_W-1:0] GROUP_ID = GROUP[GROUP_W-1:0];
+
+      assign sc_mnt_req_lanes[lane] = (mnt_req_group == GROUP_ID) && mnt_req_mask[lane&3];
     end
   endgenerate
 
-  assign mnt_req_ready = ~sc_read_next_pad[mnt_req_level];
+  reg                 sc_mnt_head_valid;
+  reg                 sc_mnt_head_write;
+  reg  [ LEVEL_W-1:0] sc_mnt_head_level;
+  reg  [   LANES-1:0] sc_mnt_head_lanes;
+  reg  [  MEM_AW-1:0] sc_mnt_head_addr;
+  reg  [4*CODE_W-1:0] sc_mnt_head_wdata;
+  reg                 sc_mnt_spare_valid;
+  reg                 sc_mnt_spare_write;
+  reg  [ LEVEL_W-1:0] sc_mnt_spare_level;
+  reg  [   LANES-1:0] sc_mnt_spare_lanes;
+  reg  [  MEM_AW-1:0] sc_mnt_spare_addr;
+  reg  [4*CODE_W-1:0] sc_mnt_spare_wdata;
 
-  wire               sc_mnt_accept = mnt_req_valid && mnt_req_ready;
-  reg                sc_mnt_valid_s1;
-  reg                sc_mnt_write_s1;
-  reg  [LEVEL_W-1:0] sc_mnt_level_s1;
-  reg  [GROUP_W-1:0] sc_mnt_group_s1;
-  reg  [        1:0] sc_mnt_word_s1;  // lane within the group of a read
+  // Reference copy
+  reg                 sc_mnt_valid_s0;
+  reg                 sc_mnt_write_s0;
+  reg  [  LEVELS-1:0] sc_mnt_level_s0;  // one-hot
+
+  wire                sc_mnt_made = sc_mnt_valid_s0 && (|(sc_mnt_level_s0 & ~sc_read));
+  wire                sc_mnt_take = !sc_mnt_valid_s0 || sc_mnt_made;
+  wire                sc_mnt_head_free = !sc_mnt_head_valid || sc_mnt_take;
+  wire                sc_mnt_accept = mnt_req_valid && mnt_req_ready;
+
+  assign mnt_req_ready = !sc_mnt_spare_valid;
+  assign mnt_req_done  = sc_mnt_made;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sc_mnt_valid_s1 <= 1'b0;
+      sc_mnt_head_valid  <= 1'b0;
+      sc_mnt_spare_valid <= 1'b0;
+      sc_mnt_valid_s0    <= 1'b0;
+      sc_mnt_write_s0    <= 1'b0;
+      sc_mnt_level_s0    <= {LEVELS{1'b0}};
     end else begin
-      sc_mnt_valid_s1 <= sc_mnt_accept;
+      if (sc_mnt_head_free) begin
+        sc_mnt_head_valid  <= sc_mnt_spare_valid || sc_mnt_accept;
+        sc_mnt_spare_valid <= 1'b0;
+      end else begin
+        sc_mnt_spare_valid <= sc_mnt_spare_valid || sc_mnt_accept;
+      end
+      if (sc_mnt_take) begin
+        sc_mnt_valid_s0 <= sc_mnt_head_valid;
+        sc_mnt_write_s0 <= sc_mnt_head_write;
+        sc_mnt_level_s0 <= LEVEL_ONE << sc_mnt_head_level;
+      end
     end
   end
 
+  // The spare is only ever full while the head waits, so a request that
+  // finds the head free goes straight to it.
   always @(posedge clk) begin
-    if (sc_mnt_accept) begin
-      sc_mnt_write_s1 <= mnt_req_write;
-      sc_mnt_level_s1 <= mnt_req_level;
-      sc_mnt_group_s1 <= mnt_req_group;
-      sc_mnt_word_s1  <= {mnt_req_mask[2] | mnt_req_mask[3], mnt_req_mask[1] | mnt_req_mask[3]};
+    if (sc_mnt_head_free && sc_mnt_spare_valid) begin
+      sc_mnt_head_write <= sc_mnt_spare_write;
+      sc_mnt_head_level <= sc_mnt_spare_level;
+      sc_mnt_head_lanes <= sc_mnt_spare_lanes;
+      sc_mnt_head_addr  <= sc_mnt_spare_addr;
+      sc_mnt_head_wdata <= sc_mnt_spare_wdata;
+    end else if (sc_mnt_head_free && sc_mnt_accept) begin
+      sc_mnt_head_write <= mnt_req_write;
+      sc_mnt_head_level <= mnt_req_level;
+      sc_mnt_head_lanes <= sc_mnt_req_lanes;
+      sc_mnt_head_addr  <= mnt_req_addr;
+      sc_mnt_head_wdata <= mnt_req_wdata;
+    end
+    if (!sc_mnt_head_free && sc_mnt_accept) begin
+      sc_mnt_spare_write <= mnt_req_write;
+      sc_mnt_spare_level <= mnt_req_level;
+      sc_mnt_spare_lanes <= sc_mnt_req_lanes;
+      sc_mnt_spare_addr  <= mnt_req_addr;
+      sc_mnt_spare_wdata <= mnt_req_wdata;
     end
   end
-
-  wire [LEVELS-1:0] sc_mnt_level_hit;
-
-  generate
-    for (level = 0; level < LEVELS; level = level + 1) begin : g_mnt_level
-      assign sc_mnt_level_hit[level] = sc_mnt_accept && (mnt_req_level == level);
-    end
-  endgenerate
 
   // LANES
   wire [       LANES*LEAF_W-1:0] sc_leaf;
@@ -334,16 +377,14 @@ module hbd_scorer #(
   wire [              LANES-1:0] sc_corr;
   wire [              LANES-1:0] sc_uncorr;
   wire [LANES*LEVELS*CODE_W-1:0] sc_mnt_rdata;
+  wire [       LANES*LEVELS-1:0] sc_mnt_rsel;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [   LANES*(LEVELS+3)-1:0] sc_mnt_copy;  // read by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      localparam integer GROUP = lane >> 2;
       localparam integer WORD = lane & 3;
-      localparam [GROUP_W-1:0] GROUP_ID = GROUP[GROUP_W-1:0];
-
-      wire mnt_lane = (mnt_req_group == GROUP_ID) && mnt_req_mask[WORD];
-      wire [LEVELS-1:0] mnt_en_next = sc_mnt_level_hit & {LEVELS{mnt_lane}};
 
       hbd_tree_lane #(
           .PIXEL_W (PIXEL_W),
@@ -362,54 +403,85 @@ module hbd_scorer #(
           .ln_class      (sc_class[lane*CLASS_W+:CLASS_W]),
           .ln_corr       (sc_corr[lane]),
           .ln_uncorr     (sc_uncorr[lane]),
-          .mnt_en_next   (mnt_en_next),
-          .mnt_we_next   (mnt_req_write),
-          .mnt_addr_next (mnt_req_addr),
-          .mnt_wdata_next(mnt_req_wdata[WORD*CODE_W+:CODE_W]),
-          .mnt_rdata     (sc_mnt_rdata[lane*LEVELS*CODE_W+:LEVELS*CODE_W])
+          .mnt_head_valid(sc_mnt_head_valid),
+          .mnt_head_write(sc_mnt_head_write),
+          .mnt_head_level(sc_mnt_head_level),
+          .mnt_head_hit  (sc_mnt_head_lanes[lane]),
+          .mnt_head_addr (sc_mnt_head_addr),
+          .mnt_head_wdata(sc_mnt_head_wdata[WORD*CODE_W+:CODE_W]),
+          .mnt_rdata     (sc_mnt_rdata[lane*LEVELS*CODE_W+:LEVELS*CODE_W]),
+          .mnt_rsel      (sc_mnt_rsel[lane*LEVELS+:LEVELS]),
+          .mnt_copy      (sc_mnt_copy[lane*(LEVELS+3)+:LEVELS+3])
       );
     end
   endgenerate
 
   // MAINTENANCE READ RESPONSE
-  reg sc_rsp_valid_s2;
-  reg [LEVEL_W-1:0] sc_rsp_level_s2;
-  reg [LANE_IDX_W-1:0] sc_rsp_lane_s2;
-  reg sc_rsp_valid_s3;
+  // Each group of four lanes registers the word that its own lanes read,
+  // and the group registers are then combined. A lane that made no read
+  // selects nothing, so both steps are plain OR trees.
+  localparam integer GROUP_WORDS = 4 * LEVELS;
+
+  function [CODE_W-1:0] pick_word;
+    input [GROUP_WORDS*CODE_W-1:0] words;
+    input [GROUP_WORDS-1:0] sel;
+    integer index;
+    begin
+      pick_word = {CODE_W{1'b0}};
+      for (index = 0; index < GROUP_WORDS; index = index + 1) begin
+        pick_word = pick_word | (words[index*CODE_W+:CODE_W] & {CODE_W{sel[index]}});
+      end
+    end
+  endfunction
+
+  wire [GROUPS*CODE_W-1:0] sc_rsp_group_s2;
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_rsp_group
+      reg [CODE_W-1:0] rdata_q;
+
+      always @(posedge clk) begin
+        rdata_q <= pick_word(
+            sc_mnt_rdata[group*GROUP_WORDS*CODE_W+:GROUP_WORDS*CODE_W],
+            sc_mnt_rsel[group*GROUP_WORDS+:GROUP_WORDS]
+        );
+      end
+
+      assign sc_rsp_group_s2[group*CODE_W+:CODE_W] = rdata_q;
+    end
+  endgenerate
+
+  reg              sc_rsp_valid_s1;
+  reg              sc_rsp_valid_s2;
+  reg              sc_rsp_valid_s3;
   reg [CODE_W-1:0] sc_rsp_rdata_s3;
-  reg [CODE_W-1:0] sc_rsp_mux_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      sc_rsp_valid_s1 <= 1'b0;
       sc_rsp_valid_s2 <= 1'b0;
       sc_rsp_valid_s3 <= 1'b0;
     end else begin
-      sc_rsp_valid_s2 <= sc_mnt_valid_s1 && !sc_mnt_write_s1;
+      sc_rsp_valid_s1 <= sc_mnt_made && !sc_mnt_write_s0;
+      sc_rsp_valid_s2 <= sc_rsp_valid_s1;
       sc_rsp_valid_s3 <= sc_rsp_valid_s2;
     end
   end
 
-  always @(posedge clk) begin
-    if (sc_mnt_valid_s1) begin
-      sc_rsp_level_s2 <= sc_mnt_level_s1;
-      sc_rsp_lane_s2  <= {sc_mnt_group_s1, sc_mnt_word_s1};
-    end
-    if (sc_rsp_valid_s2) begin
-      sc_rsp_rdata_s3 <= sc_rsp_mux_s2;
+  integer rsp_group;
+  reg [CODE_W-1:0] sc_rsp_mux_s2;
+
+  always @* begin
+    sc_rsp_mux_s2 = {CODE_W{1'b0}};
+    for (rsp_group = 0; rsp_group < GROUPS; rsp_group = rsp_group + 1) begin
+      sc_rsp_mux_s2 = sc_rsp_mux_s2 | sc_rsp_group_s2[rsp_group*CODE_W+:CODE_W];
     end
   end
 
-  integer mux_lane;
-  integer mux_level;
-  always @* begin
-    sc_rsp_mux_s2 = {CODE_W{1'b0}};
-    for (mux_lane = 0; mux_lane < LANES; mux_lane = mux_lane + 1) begin
-      for (mux_level = 0; mux_level < LEVELS; mux_level = mux_level + 1) begin
-        if ((sc_rsp_lane_s2 == mux_lane[LANE_IDX_W-1:0]) &&
-            (sc_rsp_level_s2 == mux_level[LEVEL_W-1:0])) begin
-          sc_rsp_mux_s2 = sc_rsp_mux_s2 | sc_mnt_rdata[(mux_lane*LEVELS+mux_level)*CODE_W+:CODE_W];
-        end
-      end
+  always @(posedge clk) begin
+    if (sc_rsp_valid_s2) begin
+      sc_rsp_rdata_s3 <= sc_rsp_mux_s2;
     end
   end
 

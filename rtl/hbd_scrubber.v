@@ -66,14 +66,15 @@ module hbd_scrubber #(
   localparam [LEVEL_W-1:0] LEVEL_LAST = DEPTH_INT[LEVEL_W-1:0];
   localparam [23:0] ELAPSED_MAX = 24'hFF_FFFF;
 
-  // Read-modify-writes open at once. The port's read latency is 3 cycles and
-  // a word stays open 4 cycles after its read, so 6 keeps one read a cycle
-  // going with a cycle to spare.
-  localparam integer OPS = 6;
-  localparam integer OPS_W = 3;
+  // Read-modify-writes open at once. The port's read latency is at least 5
+  // cycles and a word stays open 6 cycles after its read, so 8 keeps one
+  // read a cycle going with a cycle to spare.
+  localparam integer OPS = 8;
+  localparam integer OPS_W = 4;  // open count, 0 to OPS
+  localparam integer PTR_W = $clog2(OPS);  // queue slot
   localparam integer OPS_LAST_INT = OPS - 1;
   localparam [OPS_W-1:0] OPS_FULL = OPS[OPS_W-1:0];
-  localparam [OPS_W-1:0] OPS_LAST = OPS_LAST_INT[OPS_W-1:0];
+  localparam [PTR_W-1:0] OPS_LAST = OPS_LAST_INT[PTR_W-1:0];
 
   // Word tag: {bank, level, lane, address}
   localparam integer TAG_ADDR_LSB = 0;
@@ -191,22 +192,22 @@ module hbd_scrubber #(
 
   // READS IN FLIGHT
   // Responses come back in request order, one per read.
-  reg  [    OPS_W-1:0] fl_head_q;
-  reg  [    OPS_W-1:0] fl_tail_q;
+  reg  [    PTR_W-1:0] fl_head_q;
+  reg  [    PTR_W-1:0] fl_tail_q;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [      OPS-1:0] fl_valid;  // read by the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
   wire [      OPS-1:0] fl_drop;
   wire [OPS*TAG_W-1:0] fl_tags;
 
-  wire [    OPS_W-1:0] fl_head_next = (fl_head_q == OPS_LAST) ? {OPS_W{1'b0}} : fl_head_q + 1'b1;
-  wire [    OPS_W-1:0] fl_tail_next = (fl_tail_q == OPS_LAST) ? {OPS_W{1'b0}} : fl_tail_q + 1'b1;
+  wire [    PTR_W-1:0] fl_head_next = (fl_head_q == OPS_LAST) ? {PTR_W{1'b0}} : fl_head_q + 1'b1;
+  wire [    PTR_W-1:0] fl_tail_next = (fl_tail_q == OPS_LAST) ? {PTR_W{1'b0}} : fl_tail_q + 1'b1;
   wire [    TAG_W-1:0] fl_head_tag = fl_tags[fl_head_q*TAG_W+:TAG_W];
 
   genvar slot;
   generate
     for (slot = 0; slot < OPS; slot = slot + 1) begin : g_flight
-      localparam [OPS_W-1:0] SLOT_ID = slot;
+      localparam [PTR_W-1:0] SLOT_ID = slot;
       reg              valid_q;
       reg              drop_q;
       reg  [TAG_W-1:0] tag_q;
@@ -245,8 +246,8 @@ module hbd_scrubber #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fl_head_q <= {OPS_W{1'b0}};
-      fl_tail_q <= {OPS_W{1'b0}};
+      fl_head_q <= {PTR_W{1'b0}};
+      fl_tail_q <= {PTR_W{1'b0}};
     end else begin
       if (read_go) begin
         fl_tail_q <= fl_tail_next;
@@ -302,16 +303,16 @@ module hbd_scrubber #(
   wire                  ck_done = ck_valid_q && !ck_fix;
 
   // REWRITE QUEUE
-  reg  [     OPS_W-1:0] rw_head_q;
-  reg  [     OPS_W-1:0] rw_tail_q;
+  reg  [     PTR_W-1:0] rw_head_q;
+  reg  [     PTR_W-1:0] rw_tail_q;
   wire [       OPS-1:0] rw_valid;
   wire [       OPS-1:0] rw_held;
   wire [       OPS-1:0] rw_live;
   wire [ OPS*TAG_W-1:0] rw_tags;
   wire [OPS*CODE_W-1:0] rw_codes;
 
-  wire [     OPS_W-1:0] rw_head_next = (rw_head_q == OPS_LAST) ? {OPS_W{1'b0}} : rw_head_q + 1'b1;
-  wire [     OPS_W-1:0] rw_tail_next = (rw_tail_q == OPS_LAST) ? {OPS_W{1'b0}} : rw_tail_q + 1'b1;
+  wire [     PTR_W-1:0] rw_head_next = (rw_head_q == OPS_LAST) ? {PTR_W{1'b0}} : rw_head_q + 1'b1;
+  wire [     PTR_W-1:0] rw_tail_next = (rw_tail_q == OPS_LAST) ? {PTR_W{1'b0}} : rw_tail_q + 1'b1;
   wire [     TAG_W-1:0] rw_head_tag = rw_tags[rw_head_q*TAG_W+:TAG_W];
   wire [    CODE_W-1:0] rw_head_code = rw_codes[rw_head_q*CODE_W+:CODE_W];
   wire                  rw_head_dead = rw_valid[rw_head_q] && !rw_live[rw_head_q];
@@ -322,7 +323,7 @@ module hbd_scrubber #(
 
   generate
     for (slot = 0; slot < OPS; slot = slot + 1) begin : g_rewrite
-      localparam [OPS_W-1:0] SLOT_ID = slot;
+      localparam [PTR_W-1:0] SLOT_ID = slot;
       reg               valid_q;
       reg               drop_q;
       reg  [ TAG_W-1:0] tag_q;
@@ -365,8 +366,8 @@ module hbd_scrubber #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rw_head_q <= {OPS_W{1'b0}};
-      rw_tail_q <= {OPS_W{1'b0}};
+      rw_head_q <= {PTR_W{1'b0}};
+      rw_tail_q <= {PTR_W{1'b0}};
     end else begin
       if (ck_fix) begin
         rw_tail_q <= rw_tail_next;

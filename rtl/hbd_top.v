@@ -181,6 +181,7 @@ module hbd_top #(
   wire [3:0] mnt_req_mask;
   wire [MEM_AW-1:0] mnt_req_addr;
   wire [4*CODE_W-1:0] mnt_req_wdata;
+  wire mnt_req_done;
   wire mnt_rsp_valid;
   wire [CODE_W-1:0] mnt_rsp_rdata;
 
@@ -538,6 +539,7 @@ module hbd_top #(
       .mnt_req_mask(mnt_req_mask),
       .mnt_req_addr(mnt_req_addr),
       .mnt_req_wdata(mnt_req_wdata),
+      .mnt_req_done(mnt_req_done),
       .mnt_rsp_valid(mnt_rsp_valid),
       .mnt_rsp_rdata(mnt_rsp_rdata),
       .sr_valid(sr_valid),
@@ -645,6 +647,7 @@ module hbd_top #(
       .mnt_req_mask(mnt_req_mask),
       .mnt_req_addr(mnt_req_addr),
       .mnt_req_wdata(mnt_req_wdata),
+      .mnt_req_done(mnt_req_done),
       .mnt_rsp_valid(mnt_rsp_valid),
       .mnt_rsp_rdata(mnt_rsp_rdata),
       .rd_req_valid(ld_req_valid),

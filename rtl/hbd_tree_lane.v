@@ -17,11 +17,15 @@ module hbd_tree_lane #(
     ln_class,
     ln_corr,
     ln_uncorr,
-    mnt_en_next,
-    mnt_we_next,
-    mnt_addr_next,
-    mnt_wdata_next,
-    mnt_rdata
+    mnt_head_valid,
+    mnt_head_write,
+    mnt_head_level,
+    mnt_head_hit,
+    mnt_head_addr,
+    mnt_head_wdata,
+    mnt_rdata,
+    mnt_rsel,
+    mnt_copy
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -44,43 +48,86 @@ module hbd_tree_lane #(
   output ln_corr;
   output ln_uncorr;
 
-  // MAINTENANCE ACCESS, ONE CYCLE AHEAD
-  input [LEVELS-1:0] mnt_en_next;
-  input mnt_we_next;
-  input [MEM_AW-1:0] mnt_addr_next;
-  input [CODE_W-1:0] mnt_wdata_next;
+  // MAINTENANCE QUEUE HEAD
+  input mnt_head_valid;
+  input mnt_head_write;
+  input [LEVEL_W-1:0] mnt_head_level;
+  input mnt_head_hit;  // the request addresses this lane
+  input [MEM_AW-1:0] mnt_head_addr;
+  input [CODE_W-1:0] mnt_head_wdata;
   output [LEVELS*CODE_W-1:0] mnt_rdata;
+  output [LEVELS-1:0] mnt_rsel;  // level of the read made in the previous cycle
+  output [LEVELS+2:0] mnt_copy;  // {made, write, level, valid}
 
   // LANE COPIES
-  // Each lane registers its own read enables, prefixes and maintenance
-  // request. The module keeps its hierarchy through synthesis, so the copies
-  // are never merged and no net drives the memories of two lanes.
+  // Each lane registers its own read enables and prefixes. The module keeps
+  // its hierarchy through synthesis, so the copies are never merged and no
+  // net drives the memories of two lanes.
   reg [         LEVELS-1:0] ln_read_s0;
   reg [LEVELS*PREFIX_W-1:0] ln_prefix_s0;
   reg                       ln_model_s0;
-  reg [         LEVELS-1:0] mnt_en_s0;
-  reg                       mnt_we_s0;
-  reg [         MEM_AW-1:0] mnt_addr_s0;
-  reg [         CODE_W-1:0] mnt_wdata_s0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ln_read_s0  <= {LEVELS{1'b0}};
       ln_model_s0 <= 1'b0;
-      mnt_en_s0   <= {LEVELS{1'b0}};
     end else begin
       ln_read_s0  <= ln_read_next;
       ln_model_s0 <= ln_model_next;
-      mnt_en_s0   <= mnt_en_next;
     end
   end
 
   always @(posedge clk) begin
     ln_prefix_s0 <= ln_prefix_next;
-    mnt_we_s0    <= mnt_we_next;
-    mnt_addr_s0  <= mnt_addr_next;
-    mnt_wdata_s0 <= mnt_wdata_next;
   end
+
+  // MAINTENANCE COPY
+  // The lane takes the queue head into its own copy and makes the access in
+  // the first cycle in which the level has no lane read. The scorer keeps a
+  // reference copy that decides the same from the same registered inputs,
+  // so the head moves on exactly when every lane has taken it.
+  localparam [LEVELS-1:0] LEVEL_ONE = 1;
+
+  reg               mnt_valid_s0;
+  reg               mnt_write_s0;
+  reg               mnt_hit_s0;
+  reg  [LEVELS-1:0] mnt_level_s0;  // one-hot
+  reg  [MEM_AW-1:0] mnt_addr_s0;
+  reg  [CODE_W-1:0] mnt_wdata_s0;
+  reg  [LEVELS-1:0] mnt_rsel_s1;
+
+  wire [LEVELS-1:0] mnt_free = mnt_level_s0 & ~ln_read_s0;
+  wire              mnt_made = mnt_valid_s0 && (|mnt_free);
+  wire              mnt_take = !mnt_valid_s0 || mnt_made;
+  wire [LEVELS-1:0] mnt_en_s0 = mnt_free & {LEVELS{mnt_valid_s0 && mnt_hit_s0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mnt_valid_s0 <= 1'b0;
+      mnt_write_s0 <= 1'b0;
+      mnt_hit_s0   <= 1'b0;
+      mnt_level_s0 <= {LEVELS{1'b0}};
+      mnt_rsel_s1  <= {LEVELS{1'b0}};
+    end else begin
+      if (mnt_take) begin
+        mnt_valid_s0 <= mnt_head_valid;
+        mnt_write_s0 <= mnt_head_write;
+        mnt_hit_s0   <= mnt_head_hit;
+        mnt_level_s0 <= LEVEL_ONE << mnt_head_level;
+      end
+      mnt_rsel_s1 <= mnt_en_s0 & {LEVELS{!mnt_write_s0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mnt_take) begin
+      mnt_addr_s0  <= mnt_head_addr;
+      mnt_wdata_s0 <= mnt_head_wdata;
+    end
+  end
+
+  assign mnt_rsel = mnt_rsel_s1;
+  assign mnt_copy = {mnt_made, mnt_write_s0, mnt_level_s0, mnt_valid_s0};
 
   // NODE LEVELS
   // Level d hands d + 1 node bits to level d + 1. They are packed with level
@@ -124,7 +171,7 @@ module hbd_tree_lane #(
           .lv_node_out (ln_node[OUT_LSB+:level+1]),
           .lv_flags_out(ln_flags[2*level+:2]),
           .mnt_en      (mnt_en_s0[level]),
-          .mnt_we      (mnt_we_s0),
+          .mnt_we      (mnt_write_s0),
           .mnt_addr    (mnt_addr_s0[AW-1:0]),
           .mnt_wdata   (mnt_wdata_s0),
           .mnt_rdata   (mnt_rdata[level*CODE_W+:CODE_W])
@@ -153,7 +200,7 @@ module hbd_tree_lane #(
       .lf_class   (ln_class),
       .lf_flags   (ln_leaf_flags),
       .mnt_en     (mnt_en_s0[DEPTH]),
-      .mnt_we     (mnt_we_s0),
+      .mnt_we     (mnt_write_s0),
       .mnt_addr   (mnt_addr_s0),
       .mnt_wdata  (mnt_wdata_s0),
       .mnt_rdata  (mnt_rdata[DEPTH*CODE_W+:CODE_W])

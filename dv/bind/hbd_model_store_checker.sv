@@ -41,12 +41,16 @@ module hbd_model_store_checker #(
     input [         3:0] mnt_req_mask,
     input [  MEM_AW-1:0] mnt_req_addr,
     input                mnt_rsp_valid,
+    input                mnt_req_done,
+    input [         1:0] port_count,
+    input [         1:0] ld_pend,
+    input                ld_done,
     input [        23:0] reg_scrub_interval,
-    input [         2:0] scrub_open,
+    input [         3:0] scrub_open,
     input                scrub_fix,
     input                scrub_fix_slot_busy,
     input                scrub_rsp_slot_busy,
-    input [         2:0] scrub_in_use,
+    input [         3:0] scrub_in_use,
     input                rd_rsp_valid,
     input                rd_rsp_ready,
     input                rd_rsp_last,
@@ -66,7 +70,7 @@ module hbd_model_store_checker #(
   localparam logic [2:0] READY = 3'd2;
   localparam logic [2:0] LIVE = 3'd3;
   localparam logic [2:0] RETIRING = 3'd4;
-  localparam int SCRUB_OPS = 6;
+  localparam int SCRUB_OPS = 8;
   localparam int FRAMES_MAX = (1 << FRAMES_W) - 1;
 
   // Failed assertions, read by testbenches for their summary line
@@ -364,6 +368,25 @@ module hbd_model_store_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) scrub_fix |-> !scrub_fix_slot_busy)
   else fail("scrub rewrite queue overwritten");
 
+  // PORT QUEUE
+  // The scorer holds at most three requests, and a load ends only once its
+  // writes have left them.
+  a_port_done :
+  assert property (@(posedge clk) disable iff (!rst_n) mnt_req_done |-> port_count != 2'd0)
+  else fail("maintenance access made with no request queued");
+
+  a_port_full :
+  assert property (@(posedge clk) disable iff (!rst_n) port_count == 2'd3 |-> !mnt_req_ready)
+  else fail("maintenance port ready with three requests queued");
+
+  a_port_loader :
+  assert property (@(posedge clk) disable iff (!rst_n) ld_pend <= port_count)
+  else fail("loader writes counted beyond the queued requests");
+
+  a_load_end_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) ld_done |-> ld_pend == 2'd0)
+  else fail("load ended with a write still queued");
+
   // LOADER READ CLIENT
   int unsigned beats_in = 0;
 
@@ -424,12 +447,16 @@ bind hbd_model_store hbd_model_store_checker #(
     .mnt_req_mask(mnt_req_mask),
     .mnt_req_addr(mnt_req_addr),
     .mnt_rsp_valid(mnt_rsp_valid),
+    .mnt_req_done(mnt_req_done),
+    .port_count(port_count_q),
+    .ld_pend(ld_pend_q),
+    .ld_done(ld_done),
     .reg_scrub_interval(reg_scrub_interval),
     .scrub_open(u_scrubber.open_q),
     .scrub_fix(u_scrubber.ck_fix),
     .scrub_fix_slot_busy(u_scrubber.rw_valid[u_scrubber.rw_tail_q]),
     .scrub_rsp_slot_busy(u_scrubber.fl_valid[u_scrubber.fl_head_q]),
-    .scrub_in_use(3'($countones(
+    .scrub_in_use(4'($countones(
         u_scrubber.fl_valid
     ) + $countones(
         u_scrubber.rw_valid

@@ -40,9 +40,14 @@ module hbd_scorer_checker #(
     mnt_req_mask,
     mnt_req_addr,
     mnt_req_wdata,
+    mnt_req_done,
     mnt_rsp_valid,
-    sc_mnt_valid_s1,
-    sc_mnt_level_s1,
+    sc_mnt_spare_valid,
+    sc_mnt_valid_s0,
+    sc_mnt_write_s0,
+    sc_mnt_level_s0,
+    sc_mnt_copy,
+    sc_mnt_rsel,
     ctx_in_ready,
     ctx_out_valid,
     sc_out_sof,
@@ -94,9 +99,14 @@ module hbd_scorer_checker #(
   input [3:0] mnt_req_mask;
   input [MEM_AW-1:0] mnt_req_addr;
   input [4*CODE_W-1:0] mnt_req_wdata;
+  input mnt_req_done;
   input mnt_rsp_valid;
-  input sc_mnt_valid_s1;
-  input [LEVEL_W-1:0] sc_mnt_level_s1;
+  input sc_mnt_spare_valid;
+  input sc_mnt_valid_s0;
+  input sc_mnt_write_s0;
+  input [LEVELS-1:0] sc_mnt_level_s0;
+  input [LANES*(LEVELS+3)-1:0] sc_mnt_copy;
+  input [LANES*LEVELS-1:0] sc_mnt_rsel;
   input ctx_in_ready;
   input ctx_out_valid;
   input sc_out_sof;
@@ -192,16 +202,17 @@ module hbd_scorer_checker #(
       sc_vec_load[0] |-> sc_issue_slot && sc_head_tile == sc_tag1_tile);
 
   // MAINTENANCE PRIORITY
+  // Ready is the skid buffer's own register, and an access is made only at a
+  // level with no lane read in that cycle.
+  a_ready_register :
+  assert property (@(posedge clk) disable iff (!rst_n) mnt_req_ready == !sc_mnt_spare_valid);
+
   genvar level;
   generate
     for (level = 0; level < LEVELS; level = level + 1) begin : g_level
       a_no_port_conflict :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(sc_read[level] && sc_mnt_valid_s1 && sc_mnt_level_s1 == level));
-
-      a_ready_rule :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          mnt_req_level == level |-> mnt_req_ready == !sc_read_next[level]);
+          !(sc_read[level] && mnt_req_done && sc_mnt_level_s0[level]));
 
       a_read_next :
       assert property (@(posedge clk) disable iff (!rst_n) sc_read_next[level] |=> sc_read[level]);
@@ -213,6 +224,55 @@ module hbd_scorer_checker #(
       end
     end
   endgenerate
+
+  a_made_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_mnt_valid_s0 && (sc_mnt_level_s0 & ~sc_read) != 0 |-> mnt_req_done);
+
+  a_made_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mnt_req_done |-> sc_mnt_valid_s0 && $onehot(sc_mnt_level_s0));
+
+  // Requests in the port: the skid buffer's two entries and the copy stage
+  reg [2:0] chk_port_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_port_q <= 3'd0;
+    end else begin
+      chk_port_q <= chk_port_q + (mnt_req_valid && mnt_req_ready) - mnt_req_done;
+    end
+  end
+
+  a_port_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_port_q <= 3);
+
+  a_port_made :
+  assert property (@(posedge clk) disable iff (!rst_n) mnt_req_done |-> chk_port_q != 0);
+
+  a_port_full :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_port_q == 3 |-> !mnt_req_ready);
+
+  // Every lane's copy of the request and of the read schedule gives the same
+  // decision as the reference copy.
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_copy
+      a_copy_agrees :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sc_mnt_copy[lane*(LEVELS+3)+:LEVELS+3]
+          == {mnt_req_done, sc_mnt_write_s0, sc_mnt_level_s0, sc_mnt_valid_s0});
+    end
+  endgenerate
+
+  a_rsel_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sc_mnt_rsel));
+
+  c_mnt_held :
+  cover property (@(posedge clk) sc_mnt_valid_s0 && !mnt_req_done);
+
+  c_mnt_ready_low :
+  cover property (@(posedge clk) mnt_req_valid && !mnt_req_ready);
 
   // LANE COPIES
   a_lane_first_copy :
@@ -246,11 +306,11 @@ module hbd_scorer_checker #(
 
   a_rsp_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mnt_req_valid && mnt_req_ready && !mnt_req_write |-> ##MNT_RSP_DLY mnt_rsp_valid);
+      mnt_req_done && !sc_mnt_write_s0 |-> ##MNT_RSP_DLY mnt_rsp_valid);
 
   a_rsp_only_reads :
   assert property (@(posedge clk) disable iff (!rst_n) mnt_rsp_valid |-> $past(
-      mnt_req_valid && mnt_req_ready && !mnt_req_write, MNT_RSP_DLY
+      mnt_req_done && !sc_mnt_write_s0, MNT_RSP_DLY
   ));
 
   // CONTEXT FIFO
@@ -358,9 +418,14 @@ bind hbd_scorer hbd_scorer_checker #(
     .mnt_req_mask   (mnt_req_mask),
     .mnt_req_addr   (mnt_req_addr),
     .mnt_req_wdata  (mnt_req_wdata),
+    .mnt_req_done   (mnt_req_done),
     .mnt_rsp_valid  (mnt_rsp_valid),
-    .sc_mnt_valid_s1(sc_mnt_valid_s1),
-    .sc_mnt_level_s1(sc_mnt_level_s1),
+    .sc_mnt_spare_valid(sc_mnt_spare_valid),
+    .sc_mnt_valid_s0(sc_mnt_valid_s0),
+    .sc_mnt_write_s0(sc_mnt_write_s0),
+    .sc_mnt_level_s0(sc_mnt_level_s0),
+    .sc_mnt_copy    (sc_mnt_copy),
+    .sc_mnt_rsel    (sc_mnt_rsel),
     .ctx_in_ready   (ctx_in_ready),
     .ctx_out_valid  (ctx_out_valid),
     .sc_out_sof     (sc_out_sof),

@@ -48,5 +48,5 @@ bind hbd_tree_lane hbd_tree_lane_checker #(
     .rst_n  (rst_n),
     .ln_read(ln_read_s0),
     .mnt_en (mnt_en_s0),
-    .mnt_we (mnt_we_s0)
+    .mnt_we (mnt_write_s0)
 );

@@ -30,6 +30,7 @@ module hbd_model_store_formal #(
     input         sc_derr_valid,
     input         sc_derr_bank,
     input         mnt_req_ready,
+    input         mnt_req_done,
     input         mnt_rsp_valid,
     input [ 38:0] mnt_rsp_rdata,
     input         rd_req_ready,
@@ -120,6 +121,7 @@ module hbd_model_store_formal #(
       .mnt_req_mask          (mnt_req_mask),
       .mnt_req_addr          (mnt_req_addr),
       .mnt_req_wdata         (mnt_req_wdata),
+      .mnt_req_done          (mnt_req_done),
       .mnt_rsp_valid         (mnt_rsp_valid),
       .mnt_rsp_rdata         (mnt_rsp_rdata),
       .rd_req_valid          (rd_req_valid),
@@ -209,6 +211,12 @@ module hbd_model_store_formal #(
     assume (!mnt_rsp_valid || u_dut.u_scrubber.fl_valid[u_dut.u_scrubber.fl_head_q]);
   end
 
+  // The scorer holds at most three taken requests and makes only those
+  always @(*) begin
+    assume (!mnt_req_done || u_dut.port_count_q != 2'd0);
+    assume (!mnt_req_ready || u_dut.port_count_q != 2'd3);
+  end
+
   // LOADER WRITES
   // The loader writes four lanes at once and the scrubber one lane.
   wire loader_write = mnt_req_valid && mnt_req_ready && mnt_req_write && (mnt_req_mask == 4'hF);
@@ -281,6 +289,9 @@ module hbd_model_store_formal #(
 
   i_count1 :
   assert property (@(posedge clk) !rst_n || frames1 == {2'b00, held1_now});
+
+  i_port_loader :
+  assert property (@(posedge clk) !rst_n || u_dut.ld_pend_q <= u_dut.port_count_q);
 
   i_legal :
   assert property (@(posedge clk) !rst_n || (state0 <= BANK_RETIRING && state1 <= BANK_RETIRING));
@@ -356,7 +367,7 @@ module hbd_model_store_formal #(
 
   // Every open scrub word's address holds the bank of its tag, so a
   // rewrite's address names the bank it checks for a load start.
-  localparam integer SCRUB_OPS = 6;
+  localparam integer SCRUB_OPS = 8;
   localparam integer SCRUB_TAG_W = 1 + LEVEL_W + LANE_W + MEM_AW;
 
   // Tags of the check stage, then the flight and rewrite slots

@@ -14,5 +14,8 @@ localparam integer SR_CLASS_LSB = SR_LEAF_LSB + LANES * LEAF_W;    // LANES x CL
 localparam integer SR_PAY_LSB   = SR_CLASS_LSB + LANES * CLASS_W;  // FTOK_W bits
 localparam integer SR_W         = SR_PAY_LSB + FTOK_W;
 
-// Maintenance read data leaves this many cycles after the accepting cycle
+// A maintenance request reaches the memories no sooner than MNT_ISSUE_DLY
+// cycles after the cycle that took it, and read data leaves MNT_RSP_DLY
+// cycles after the access
+localparam integer MNT_ISSUE_DLY = 2;
 localparam integer MNT_RSP_DLY = 3;

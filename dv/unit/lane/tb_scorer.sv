@@ -444,8 +444,13 @@ module tb_scorer #(
   end
 
   // MAINTENANCE PORT
+  // A read answers in request order, no sooner than its access can be made
+  // and within the worst wait of three queued requests behind lane reads.
+  localparam int RSP_MIN = MNT_ISSUE_DLY + MNT_RSP_DLY;
+  localparam int RSP_MAX = RSP_MIN + 3 * (14 * SLOTS + STAGES) + 16;
+
   typedef struct {
-    longint            due;
+    longint            taken;
     logic [CODE_W-1:0] code;
   } response_t;
 
@@ -477,7 +482,7 @@ module tb_scorer #(
       #1;
     end
     if (!write) begin
-      response.due  = cycle + 1 + MNT_RSP_DLY;
+      response.taken = cycle + 1;
       response.code = expected;
       responses.push_back(response);
       mnt_reads++;
@@ -499,13 +504,13 @@ module tb_scorer #(
       if (responses.size() == 0) begin
         check(1'b0, "maintenance response with no read");
       end else begin
-        check(responses[0].due == now, $sformatf(
-              "read response at %0d, expected %0d", now, responses[0].due));
+        check(now - responses[0].taken >= RSP_MIN && now - responses[0].taken <= RSP_MAX,
+              $sformatf("read taken at %0d answered at %0d", responses[0].taken, now));
         check(mnt_rsp_rdata == responses[0].code, $sformatf(
               "read data %h, expected %h", mnt_rsp_rdata, responses[0].code));
         void'(responses.pop_front());
       end
-    end else if (responses.size() > 0 && responses[0].due < now) begin
+    end else if (responses.size() > 0 && now - responses[0].taken > RSP_MAX) begin
       check(1'b0, "maintenance response missing");
       void'(responses.pop_front());
     end

@@ -15,7 +15,9 @@ module tb_model_store;
   localparam int N_IMAGES = 15;
   localparam int LMEM_WORDS = (2 * SLOTS) << DEPTH;  // leaf level memory
   localparam int BANK_WORDS = TREES * ((2 << DEPTH) - 1);
-  localparam int RSP_LAT = 3;  // maintenance read latency of the lane model
+  localparam int ISSUE_DLY = 2;  // a taken request reaches the lane memories no sooner
+  localparam int RSP_LAT = 3;  // maintenance read latency after the access
+  localparam int PORT_DEPTH = 3;  // requests the scorer holds
   localparam int IMG_SPACING = ((IMG_BYTES >> 12) + 2) << 12;
   localparam logic [31:0] IMG_REGION = 32'h1000_0000;
   localparam logic [31:0] C1_REGION = 32'h4000_0000;
@@ -95,6 +97,7 @@ module tb_model_store;
 
   logic mnt_req_valid;
   logic mnt_req_ready;
+  logic mnt_req_done;
   logic mnt_req_write;
   logic [LEVEL_W-1:0] mnt_req_level;
   logic [GROUP_W-1:0] mnt_req_group;
@@ -203,6 +206,7 @@ module tb_model_store;
       .mnt_req_mask          (mnt_req_mask),
       .mnt_req_addr          (mnt_req_addr),
       .mnt_req_wdata         (mnt_req_wdata),
+      .mnt_req_done          (mnt_req_done),
       .mnt_rsp_valid         (mnt_rsp_valid),
       .mnt_rsp_rdata         (mnt_rsp_rdata),
       .rd_req_valid          (ld_req_valid),
@@ -517,13 +521,31 @@ module tb_model_store;
   bit visited[LEVELS][LANES][LMEM_WORDS];
   int visited_words[2] = '{0, 0};
   logic [LEVELS-1:0] lane_busy = '0;
-  logic [LEVELS-1:0] level_hold = '0;
+  bit port_hold = 0;  // the scorer's queue is held full
   int busy_pct = 12;
   logic [RSP_LAT-1:0] rsp_pipe_valid = '0;
   logic [CODE_W-1:0] rsp_pipe_data[RSP_LAT];
 
-  assign mnt_req_ready = (int'(mnt_req_level) < LEVELS) ?
-      !(lane_busy[mnt_req_level] || level_hold[mnt_req_level]) : 1'b1;
+  // Scorer queue: a taken request is made in order, no sooner than ISSUE_DLY
+  // cycles after it was taken and only in a cycle in which its level has no
+  // lane read. Ready is a register, low while the queue is full.
+  typedef struct {
+    int level;
+    bit read;
+    bit loader;
+    logic [CODE_W-1:0] data;
+    int age;
+  } port_entry_t;
+
+  port_entry_t port_q[$];
+  int queued_at_end = 0;
+  logic [2:0] prev_state[2] = '{BANK_EMPTY, BANK_EMPTY};
+  int loader_writes_held = 0;  // loader writes made later than the earliest cycle
+  logic port_full_q = 1'b0;
+  logic port_done_q = 1'b0;
+
+  assign mnt_req_ready = !port_full_q && !port_hold;
+  assign mnt_req_done  = port_done_q;
   assign mnt_rsp_valid = rsp_pipe_valid[RSP_LAT-1];
   assign mnt_rsp_rdata = rsp_pipe_data[RSP_LAT-1];
 
@@ -546,8 +568,8 @@ module tb_model_store;
 
   // SCRUB RATE
   // Read spacing and the time from a word's read to its next read. A
-  // rewrite is made REWRITE_DLY cycles after its read on a free port.
-  localparam int REWRITE_DLY = 5;
+  // rewrite is taken REWRITE_DLY cycles after its read on a free port.
+  localparam int REWRITE_DLY = ISSUE_DLY + RSP_LAT + 2;
   bit rate_on = 0;
   int rate_interval = 0;
   longint rate_last_read = -1;
@@ -651,13 +673,54 @@ module tb_model_store;
         if (ms_sof_bank_valid) open_frames[ms_sof_bank]++;
       end
 
-      // Lane memory access
-      lane_busy <= '0;
-      for (int d = 0; d < LEVELS; d++) begin
-        if ($urandom_range(99) < busy_pct) lane_busy[d] <= 1'b1;
+      // A load ends only once its writes have reached the lane memories
+      if ((prev_state[0] == BANK_LOADING && ms_bank0_state != BANK_LOADING)
+          || (prev_state[1] == BANK_LOADING && ms_bank1_state != BANK_LOADING)) begin
+        foreach (port_q[i]) begin
+          if (port_q[i].loader) begin
+            queued_at_end++;
+            $display("FAIL [%0d] load ended with a write still queued", cycle);
+            break;
+          end
+        end
       end
+
+      prev_state[0] = ms_bank0_state;
+      prev_state[1] = ms_bank1_state;
+
+      // Lane memory access made in this cycle
       rsp_pipe_valid <= {rsp_pipe_valid[RSP_LAT-2:0], 1'b0};
       for (int i = RSP_LAT - 1; i > 0; i--) rsp_pipe_data[i] <= rsp_pipe_data[i-1];
+      if (port_done_q) begin
+        port_entry_t made;
+        made = port_q.pop_front();
+        if (made.loader && made.age > ISSUE_DLY) loader_writes_held++;
+        if (made.read) begin
+          rsp_pipe_valid[0] <= 1'b1;
+          rsp_pipe_data[0]  <= made.data;
+        end
+      end
+
+      // Request taken in this cycle. Memory contents follow the requests in
+      // the order they were taken, which is the order they are made.
+      if (mnt_req_valid && mnt_req_ready) begin
+        port_entry_t entry;
+        entry.level = int'(mnt_req_level);
+        entry.read = !mnt_req_write;
+        entry.loader = mnt_req_write && mnt_req_mask == 4'hF;
+        entry.data = '0;
+        entry.age = 0;
+        if (port_q.size() >= PORT_DEPTH) begin
+          bad_requests++;
+          $display("FAIL [%0d] maintenance request taken with the queue full", cycle);
+        end
+        if (entry.read && int'(mnt_req_level) < LEVELS && mnt_req_mask != 4'h0
+            && int'(mnt_req_addr) < LMEM_WORDS) begin
+          entry.data = lmem[int'(mnt_req_level)][4*int'(mnt_req_group)+$clog2(mnt_req_mask)]
+              [int'(mnt_req_addr)];
+        end
+        port_q.push_back(entry);
+      end
       if (mnt_req_valid && mnt_req_ready) begin
         int level;
         int addr;
@@ -752,9 +815,21 @@ module tb_model_store;
               end
             end
           end
-          rsp_pipe_valid[0] <= 1'b1;
-          rsp_pipe_data[0]  <= lmem[level][lane][addr];
         end
+      end
+
+      // Queue state for the next cycle
+      begin
+        logic [LEVELS-1:0] busy_next;
+        busy_next = '0;
+        for (int d = 0; d < LEVELS; d++) begin
+          if ($urandom_range(99) < busy_pct) busy_next[d] = 1'b1;
+        end
+        lane_busy <= busy_next;
+        foreach (port_q[i]) port_q[i].age++;
+        port_full_q <= (port_q.size() >= PORT_DEPTH);
+        port_done_q <= port_q.size() != 0 && port_q[0].age >= ISSUE_DLY
+            && port_q[0].level < LEVELS && !busy_next[port_q[0].level];
       end
 
       if (sr_eof_valid && sr_eof_bank_valid) open_frames[sr_eof_bank]--;
@@ -1131,7 +1206,7 @@ module tb_model_store;
              && scrub_last_addr == 0))
       @(posedge clk);
     @(negedge clk);
-    level_hold[0] = 1'b1;
+    port_hold = 1;
     write_seen = 0;
     seen_at = cycle + 200;
     while (!write_seen && cycle < seen_at) begin
@@ -1149,7 +1224,7 @@ module tb_model_store;
     scrub_blocked_bank = 0;
     cycles(20);
     @(negedge clk);
-    level_hold[0] = 1'b0;
+    port_hold = 0;
     wait_idle("scrub drop");
     scrub_blocked_bank = -1;
     check(scrub_writes == writes_before, "scrub drop: write-back never issued");
@@ -1229,7 +1304,7 @@ module tb_model_store;
            && cycle < seen_at)
       @(posedge clk);
     @(negedge clk);
-    level_hold[level] = 1'b1;
+    port_hold = 1;
     write_seen = 0;
     while (!write_seen && cycle < seen_at) begin
       @(posedge clk);
@@ -1246,7 +1321,7 @@ module tb_model_store;
     @(posedge clk);
     load_sched = 1;
     @(negedge clk);
-    level_hold[level] = 1'b0;
+    port_hold = 0;
     cycles(4);
     wait_idle("same-cycle drop");
     scrub_blocked_bank = -1;
@@ -2027,6 +2102,9 @@ module tb_model_store;
     check(bad_requests == 0 && held_writes == 0,
           "lanes: every request in range, no held bank written");
     check(scrub_bad_writes == 0, "lanes: no wrong scrub write");
+    check(queued_at_end == 0 && loader_writes_held > 0, $sformatf(
+          "lanes: no load ended with a write queued (%0d loader writes held in the queue)",
+          loader_writes_held));
 
     errors = tb_error_count();
     if (errors != 0) $display("FAIL %0d assertion or $error reports", errors);
