@@ -168,12 +168,11 @@ slot of the current tile to all lanes each cycle, so a tile takes
 with the last slot.
 
 Every lane registers its own copy of each level's read enable and {bank,
-slot} prefix, and of the maintenance request, in the cycle before the access.
-The scorer drives these copies from the stage before the read, so the lane
-pipeline is no longer than with shared signals. ``hbd_tree_lane`` carries the
-``keep_hierarchy`` attribute, because synthesis otherwise merges the sixteen
-identical copies into one gate per bit that drives the memories of every
-lane. The lanes also zero the leaves and drop the ECC events of a frame
+slot} prefix in the cycle before the read. The scorer drives these copies
+from the stage before the read, so the lane pipeline is no longer than with
+shared signals. ``hbd_tree_lane`` carries the ``keep_hierarchy`` attribute,
+because synthesis otherwise merges the sixteen identical copies into one
+gate per bit that drives the memories of every lane. The lanes also zero the leaves and drop the ECC events of a frame
 without a bank. The tile's vector is kept in one register per level group
 (a plain register chain, never an array), and group d's register feeds the
 feature select of every lane.
@@ -182,24 +181,49 @@ The model store reaches the lane memories through one maintenance port
 (``mnt_req_*``): a write stores four code words into the four lanes of one
 group at one level and address (the loader writes a beat this way, and the
 scrubber uses a one-lane mask), and a read returns one lane's raw code word
-on ``mnt_rsp_*`` a fixed number of cycles later. The scorer accepts a request
-only in a cycle in which the addressed level has no evaluation, so a lane
-read always goes first. A request is taken in a cycle in which valid and
-ready are both high, and a request that was not taken may change or be
-withdrawn in the next cycle. The loader holds its own request until it is
-taken. A scrub request can be replaced by a loader request or withdrawn when
-its bank starts loading.
+on ``mnt_rsp_*``. A request is taken in a cycle in which valid and ready are
+both high, and a request that was not taken may change or be withdrawn in
+the next cycle. The loader holds its own request until it is taken. A scrub
+request can be replaced by a loader request or withdrawn when its bank
+starts loading.
+
+The scorer puts every taken request into a queue and makes the accesses in
+the order taken. No combinational path runs from the request to
+``mnt_req_ready``, or from the model store to a lane's memory enable:
+
+- a two-entry skid buffer takes the request, and ``mnt_req_ready`` is the
+  inverse of its second entry's valid flop, so a request is taken every cycle
+  while the queue moves;
+- every lane holds its own copy of the request at the head of the buffer,
+  with the level decoded, and makes the access in the first cycle in which
+  its own copy of that level's read enable is low, so a lane read always
+  goes first;
+- a reference copy in the scorer decides the same from the scorer's read
+  schedule, moves the head on and drives ``mnt_req_done`` for every access
+  made (the bound checker compares every lane's copy with it);
+- each group of four lanes registers the word that its own lanes read, and
+  the group registers are combined into ``mnt_rsp_rdata`` in a second
+  register.
+
+An access is therefore made no sooner than 2 cycles after its request is
+taken (``MNT_ISSUE_DLY``), and read data leaves 3 cycles after the access
+(``MNT_RSP_DLY``). The queue holds at most three requests, and the model
+store counts them with ``mnt_req_done``. A load ends only when none of its
+writes is still queued, because a swap can follow at once and the next frame
+would otherwise read a bank whose last words have not landed. A scrub
+rewrite that was taken before a load starts into its bank is made before the
+loader's first write, because the loader's writes queue behind it.
 
 The scrubber is pipelined so that it can read one word every
-``SCRUB_INT`` cycles, even at an interval of 1. Up to six words sit between
+``SCRUB_INT`` cycles, even at an interval of 1. Up to eight words sit between
 their read and their check or rewrite, in two small queues, and a waiting
 rewrite goes ahead of the next read. Every open word of a bank is dropped
 once the bank stops being scrubbed, and a correction is counted only when
-its rewrite is made. The load start is known only late in its cycle, behind
-the start-of-frame swap, so it reaches the scrubber registered. The scrubber
-therefore makes no request in a cycle with a load command, and a find in a
-bank that starts loading in that cycle is not reported. This keeps the
-ingress, model store, scrubber and scorer out of one combinational path.
+the port takes its rewrite. The load start is known only late in its cycle,
+behind the start-of-frame swap, so it reaches the scrubber registered. The
+scrubber therefore makes no request in a cycle with a load command, and a
+find in a bank that starts loading in that cycle is not reported. This keeps
+the ingress, model store, scrubber and scorer out of one combinational path.
 
 .. list-table::
    :header-rows: 1

@@ -572,7 +572,9 @@ these hold:
 - the cycle does not follow the write edge of a ``CTRL.LOAD``, whether or not
   that command starts a load;
 - no rewrite of its own is waiting;
-- no tree evaluation and no loader write uses the word's memory in that cycle.
+- no loader write is waiting, and the request queue in front of the lane
+  memories has room. The queue fills only while tree evaluations hold earlier
+  requests back.
 
 Reads are pipelined, so with no tree evaluation, no load or ``CTRL.LOAD`` and
 no correctable word they are exactly ``SCRUB_INT`` cycles apart for every
@@ -603,7 +605,7 @@ is bounded rather than fixed:
   pass, no sooner than W * ``SCRUB_INT`` cycles after its previous find.
 
 A correctable word is rewritten with its corrected code word. The rewrite goes
-ahead of the scrubber's next read and is made 5 cycles after the read when no
+ahead of the scrubber's next read and is made 7 cycles after the read when no
 tree evaluation, loader write or ``CTRL.LOAD`` meets it. It delays the reads
 after it by at most one cycle. The word is counted in ``CNT_ECC_CORR`` when the
 rewrite is made. A load that starts into the bank before the rewrite is made,

@@ -179,6 +179,10 @@ number were added. Those changes add registers on paths that met timing.
 `hbd_model_store` was run again after its change (table above), and
 `hbd_ingress` and the register file were not.
 
+The `hbd_tree_lane`, `hbd_scorer` and `hbd_model_store` rows and the full
+build predate the maintenance queue (skid buffer, per-lane request copies and
+the two-stage read response), which has not been synthesized yet.
+
 These figures are before placement, buffering and clock-tree synthesis.
 
 ## Layout
@@ -280,8 +284,9 @@ found by a test, a probe or by reasoning.
   frame number that the trigger unit times is checked against frame starts
   counted at the ports only in simulation (`a_last_beat_frame`), not proved.
 - The scrubber reads one word a cycle only while the lane memories'
-  maintenance read latency is at most 4 cycles (the scorer's is 3). The large
-  build's model-store test checks the scrub read spacing but not a full pass.
+  maintenance read latency is at most 6 cycles. The scorer's is 5 when no
+  tree evaluation holds its queue. The large build's model-store test checks
+  the scrub read spacing but not a full pass.
 - A READY bank lost through a lane read cannot happen in the block and is
   covered only by the model-store proof, which leaves lane errors free. A
   scrubber find in a READY bank in the same cycle as a swap is reached only by
@@ -325,19 +330,24 @@ found by a test, a probe or by reasoning.
   before a planted uncorrectable word is certainly found), which no CI test
   reaches.
 - The scorer is laid out at the small build at most (`scorer_small`), so
-  three fan-outs of the default build's lane array are timed only before
-  placement: each
-  level's feature-vector register drives the 32:1 feature multiplexer of all
-  16 lanes without a per-lane copy (about 74,000 flops would be needed), the
-  maintenance accept reaches the enable copies of every lane and level (112
-  flops) and returns combinationally to the loader as `mnt_req_ready`, and the
-  maintenance read response is one unregistered 112-way multiplexer from the
-  memory outputs into `sc_rsp_rdata_s3`.
-- The maintenance request and ready between the model store and the scorer
-  form one combinational path across the two units. The scrubber's request
-  level selects the scorer's ready, which returns to the scrubber's read, the
-  loader's take and the lanes' maintenance enables. The path no longer starts
-  at the ingress, because the load start reaches the scrubber registered.
+  two fan-outs of the default build's lane array are timed only before
+  placement. Each level's feature-vector register drives the 32:1 feature
+  multiplexer of all 16 lanes without a per-lane copy (about 74,000 flops
+  would be needed). The level-0 read enable (`sc_issue_slot`) is decoded
+  from the feature queue's head entry and reaches the read-enable copies of
+  all 16 lanes unregistered.
+- The model store's maintenance request still reaches the scorer's skid
+  buffer combinationally (scrubber choice and port arbiter, then the buffer's
+  flops). Only those central flops load it, and the nets from the buffer to
+  the lanes start at its registers.
+- The maintenance queue in front of the lane memories was run in the scorer
+  and model-store unit tests, the model-store proof, the small build's
+  top-level set and eight tests of the default build (`main`, `scrub`,
+  `store_errors`, `store_blanking`, `review_scrub_rate`,
+  `review_ready_corrupt`, `review_store_rules`, `rate`). It has had no design
+  review of its own and has not been synthesized, `make coverage` and `make
+  mutants` were not run on it, and the scrub hold-back per scored tile
+  (specification, Model store) was argued for it, not measured.
 - Count edges (specification, Count edges) are probed by `spec_clear_edge`
   for the pixel-beat events and `CNT_TRIGGERS`. The e + 2 edge of `IRQ_SWAP`
   and the edge of `IRQ_TRIGGER` and `TRIG_LATE` come from reading the RTL,
