@@ -172,10 +172,29 @@ slot} prefix in the cycle before the read. The scorer drives these copies
 from the stage before the read, so the lane pipeline is no longer than with
 shared signals. ``hbd_tree_lane`` carries the ``keep_hierarchy`` attribute,
 because synthesis otherwise merges the sixteen identical copies into one
-gate per bit that drives the memories of every lane. The lanes also zero the leaves and drop the ECC events of a frame
-without a bank. The tile's vector is kept in one register per level group
-(a plain register chain, never an array), and group d's register feeds the
-feature select of every lane.
+gate per bit that drives the memories of every lane. The lanes also zero the
+leaves and drop the ECC events of a frame without a bank.
+
+Every input of the lane copies comes straight from a scorer flop:
+
+- the level-0 read enable is the issue flag ``sc_issue_slot_q``, which is
+  set one cycle ahead from the queue's next head (the entry behind the head
+  when the head leaves, or the token being pushed into an empty queue);
+- the next head's kind is read from a shadow of the queue that holds one tile
+  flag per entry, written at push and read at pop with its own pointers;
+- the read enables of the other levels are job flags shifted beside the tag
+  pipeline (``sc_job_s``) rather than decoded from each stage's tag;
+- the prefixes are the issue registers for level 0 and the tag registers for
+  the others, and the leaf group's bank-valid flag is a tag register too.
+
+The issue flag equals a decode of the queue head in every cycle, so the
+same slots issue in the same cycles and L does not change. The bound checker
+asserts this, and asserts that the job flags equal the decode of the tags at
+the first and last stage.
+
+The tile's vector is kept in one register per level group (a plain register
+chain, never an array), and group d's register feeds the feature select of
+every lane.
 
 The model store reaches the lane memories through one maintenance port
 (``mnt_req_*``): a write stores four code words into the four lanes of one

@@ -114,9 +114,7 @@ module hbd_scorer #(
   wire q_out_valid;
   wire q_out_ready;
   wire [QTOK_W-1:0] q_out_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [QUEUE_CW-1:0] q_count;  // read by the bound checker
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [QUEUE_CW-1:0] q_count;
 
   assign inj_ready = q_in_ready & ~ft_valid;
 
@@ -141,16 +139,52 @@ module hbd_scorer #(
 
   // ISSUE
   // A tile token stays at the queue head for its SLOTS issue cycles and a
-  // control token for one.
-  reg  [    SLOT_W-1:0] sc_slot_q;
-  reg                   sc_bank_q;
-  reg                   sc_bank_valid_q;
+  // control token for one. The slot issue flag is a register, because it
+  // feeds the level-0 read copies of every lane. It is set a cycle ahead
+  // from a shadow of the queue that holds each entry's tile flag, so the
+  // issue schedule is the same as a decode of the queue head.
+  localparam integer QUEUE_PW = $clog2(QUEUE_DEPTH);
+  localparam integer QUEUE_LAST_INT = QUEUE_DEPTH - 1;
+  localparam [QUEUE_PW-1:0] QUEUE_LAST = QUEUE_LAST_INT[QUEUE_PW-1:0];
 
-  wire                  sc_issue_slot = q_out_valid && (sc_head_kind == TOK_TILE);
-  wire                  sc_issue_sof = q_out_valid && (sc_head_kind == TOK_SOF);
-  wire                  sc_slot_last = (sc_slot_q == SLOT_LAST);
+  reg  [     SLOT_W-1:0] sc_slot_q;
+  reg                    sc_bank_q;
+  reg                    sc_bank_valid_q;
+  reg                    sc_issue_slot_q;  // the head is a tile token
+  reg  [QUEUE_DEPTH-1:0] sc_tile_flag_q;  // shadow of the queue entries
+  reg  [   QUEUE_PW-1:0] sc_flag_wr_q;
+  reg  [   QUEUE_PW-1:0] sc_flag_rd_q;
 
-  assign q_out_ready = q_out_valid && (!sc_issue_slot || sc_slot_last);
+  wire                   sc_issue_sof = q_out_valid && (sc_head_kind == TOK_SOF);
+  wire                   sc_slot_last = (sc_slot_q == SLOT_LAST);
+
+  assign q_out_ready = q_out_valid && (!sc_issue_slot_q || sc_slot_last);
+
+  // Next head
+  wire q_push = q_in_valid && q_in_ready;
+  wire q_pop = q_out_valid && q_out_ready;
+  wire sc_push_tile = (q_in_data[1:0] == TOK_TILE);
+  wire [QUEUE_PW-1:0] sc_flag_rd_step = (sc_flag_rd_q == QUEUE_LAST) ? {QUEUE_PW{1'b0}} :
+      sc_flag_rd_q + 1'b1;
+  wire [QUEUE_PW-1:0] sc_flag_rd_next = q_pop ? sc_flag_rd_step : sc_flag_rd_q;
+  wire sc_head_kept = (q_count > {{(QUEUE_CW - 1) {1'b0}}, q_pop});
+  wire sc_issue_next = sc_head_kept ? sc_tile_flag_q[sc_flag_rd_next] : (q_push && sc_push_tile);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sc_issue_slot_q <= 1'b0;
+      sc_tile_flag_q <= {QUEUE_DEPTH{1'b0}};
+      sc_flag_wr_q <= {QUEUE_PW{1'b0}};
+      sc_flag_rd_q <= {QUEUE_PW{1'b0}};
+    end else begin
+      sc_issue_slot_q <= sc_issue_next;
+      if (q_push) begin
+        sc_tile_flag_q[sc_flag_wr_q] <= sc_push_tile;
+        sc_flag_wr_q <= (sc_flag_wr_q == QUEUE_LAST) ? {QUEUE_PW{1'b0}} : sc_flag_wr_q + 1'b1;
+      end
+      sc_flag_rd_q <= sc_flag_rd_next;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -158,7 +192,7 @@ module hbd_scorer #(
       sc_bank_q       <= 1'b0;
       sc_bank_valid_q <= 1'b0;
     end else begin
-      if (sc_issue_slot) begin
+      if (sc_issue_slot_q) begin
         sc_slot_q <= sc_slot_last ? {SLOT_W{1'b0}} : sc_slot_q + 1'b1;
       end
       if (sc_issue_sof) begin
@@ -171,8 +205,8 @@ module hbd_scorer #(
   wire [TAG_W-1:0] sc_issue_tag;
 
   assign sc_issue_tag[TAG_KIND_LSB+:2]          = sc_head_kind;
-  assign sc_issue_tag[TAG_FIRST]                = sc_issue_slot && (sc_slot_q == {SLOT_W{1'b0}});
-  assign sc_issue_tag[TAG_LAST]                 = sc_issue_slot && sc_slot_last;
+  assign sc_issue_tag[TAG_FIRST]                = sc_issue_slot_q && (sc_slot_q == {SLOT_W{1'b0}});
+  assign sc_issue_tag[TAG_LAST]                 = sc_issue_slot_q && sc_slot_last;
   assign sc_issue_tag[TAG_BANK]                 = sc_bank_q;
   assign sc_issue_tag[TAG_BANK_VALID]           = sc_bank_valid_q;
   assign sc_issue_tag[TAG_TILE_LSB+:TILE_IDX_W] = sc_head_tile;
@@ -180,14 +214,20 @@ module hbd_scorer #(
   assign sc_issue_tag[TAG_SLOT_LSB+:SLOT_W]     = sc_slot_q;
 
   // TAG PIPELINE
+  // Stage p holds a slot job when its tag is a tile token. The job flags are
+  // kept in their own registers rather than decoded from the tag, because
+  // stage 3d - 1 drives the read copies of every lane.
   reg [STAGES-1:0] sc_valid_s;
+  reg [STAGES-1:0] sc_job_s;
   reg [ TAG_W-1:0] sc_tag_s   [0:STAGES-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sc_valid_s <= {STAGES{1'b0}};
+      sc_job_s   <= {STAGES{1'b0}};
     end else begin
       sc_valid_s <= {sc_valid_s[STAGES-2:0], q_out_valid};
+      sc_job_s   <= {sc_job_s[STAGES-2:0], sc_issue_slot_q};
     end
   end
 
@@ -204,26 +244,17 @@ module hbd_scorer #(
     end
   endgenerate
 
-  // Stage p holds a slot job when its tag is a tile token
-  wire [STAGES-1:0] sc_job_s;
-
-  generate
-    for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_job
-      assign sc_job_s[stage] = sc_valid_s[stage] && (sc_tag_s[stage][TAG_KIND_LSB+:2] == TOK_TILE);
-    end
-  endgenerate
-
   // LEVEL GROUP READS
   // Group d reads its memory in stage 3d. The lanes register their own copy
   // of the read enable and {bank, slot} prefix, so they are driven one stage
-  // early, from the issue values for group 0 and from stage 3d - 1 for the
-  // others.
+  // early, from the issue registers for group 0 and from stage 3d - 1 for
+  // the others.
   wire [         LEVELS-1:0] sc_read;  // lane reads in this cycle
   wire [         LEVELS-1:0] sc_read_next;
   wire [LEVELS*PREFIX_W-1:0] sc_prefix_next;
   wire                       sc_model_next = sc_tag_s[3*DEPTH-1][TAG_BANK_VALID];
 
-  assign sc_read_next[0] = sc_issue_slot;
+  assign sc_read_next[0] = sc_issue_slot_q;
   assign sc_prefix_next[0+:PREFIX_W] = {sc_bank_q, sc_slot_q};
 
   genvar level;

@@ -23,6 +23,10 @@ module hbd_scorer_checker #(
     sc_issue_slot,
     sc_issue_sof,
     sc_slot_q,
+    sc_valid_s,
+    sc_job_s,
+    sc_tag0_kind,
+    sc_out_kind,
     sc_read,
     sc_read_next,
     lane_first_read,
@@ -63,6 +67,7 @@ module hbd_scorer_checker #(
 
   localparam integer QUEUE_DEPTH = TILES_X_MAX + 2;
   localparam integer QUEUE_CW = $clog2(QUEUE_DEPTH + 1);
+  localparam integer STAGES = 3 * LEVELS;
 
   input clk;
   input rst_n;
@@ -82,6 +87,10 @@ module hbd_scorer_checker #(
   input sc_issue_slot;
   input sc_issue_sof;
   input [SLOT_W-1:0] sc_slot_q;
+  input [STAGES-1:0] sc_valid_s;
+  input [STAGES-1:0] sc_job_s;
+  input [1:0] sc_tag0_kind;
+  input [1:0] sc_out_kind;
   input [LEVELS-1:0] sc_read;
   input [LEVELS-1:0] sc_read_next;
   input [LEVELS-1:0] lane_first_read;
@@ -192,6 +201,20 @@ module hbd_scorer_checker #(
   ) + 1 && sc_head_tile == $past(
       sc_head_tile
   ));
+
+  // The issue flag and the job flags are registers that must equal the
+  // decode of the queue head and of the tags they replace.
+  a_issue_register :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_issue_slot == (q_out_valid && sc_head_kind == TOK_TILE));
+
+  a_job_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_job_s[0] == (sc_valid_s[0] && sc_tag0_kind == TOK_TILE));
+
+  a_job_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_job_s[STAGES-1] == (sc_valid_s[STAGES-1] && sc_out_kind == TOK_TILE));
 
   a_pop_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -398,9 +421,13 @@ bind hbd_scorer hbd_scorer_checker #(
     .q_count        (q_count),
     .sc_head_kind   (sc_head_kind),
     .sc_head_tile   (sc_head_tile),
-    .sc_issue_slot  (sc_issue_slot),
+    .sc_issue_slot  (sc_issue_slot_q),
     .sc_issue_sof   (sc_issue_sof),
     .sc_slot_q      (sc_slot_q),
+    .sc_valid_s     (sc_valid_s),
+    .sc_job_s       (sc_job_s),
+    .sc_tag0_kind   (sc_tag_s[0][TAG_KIND_LSB+:2]),
+    .sc_out_kind    (sc_out_tag[TAG_KIND_LSB+:2]),
     .sc_read        (sc_read),
     .sc_read_next   (sc_read_next),
     .lane_first_read(g_lane[0].u_lane.ln_read_s0),
