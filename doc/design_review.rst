@@ -60,7 +60,7 @@ listed under Known issues in the README.
      - tuser on consecutive beats, or held high for a line, makes a discarded frame end and a frame start every cycle, up to 256 tokens in 128 cycles, which overflows the feature queue and can leave a bank held forever.
      - high
      - A frame discarded before its first tile token emits no token and releases its bank, and its flags pass to the next frame that emits. The frame-start token leaves with the first tile token. The queue bound of 8 vectors and 2 control tokens is asserted.
-     - Top-level test ``glitch``. Pixel-path unit test (tuser on consecutive beats and held for a line). Scorer checker (queue bound).
+     - Top-level test ``glitch``. Pixel-path unit test (tuser on consecutive beats and held for a line). Scorer checker (queue bound). ``make formal`` (ingress, at most 16 pixel frames ahead of the token stream).
    * - 10
      - log2 flux in [0, 36) with 17 fraction bits needs 2^-29 absolute accuracy, which linear interpolation reaches only with about 16,384 table entries.
      - medium
@@ -90,7 +90,7 @@ listed under Known issues in the README.
      - A one-tile injected frame is decided while the last pixel frame's decision waits for edge e0 + L, and a trigger unit that keeps the latest decision drives the pin from the injected result.
      - high
      - The trigger unit takes only a pixel decision that carries the frame number of the frame it times, and never an injected one.
-     - Top-level test ``review_inject_decision`` (one tile in the last band, injection requested on the last line, injected result opposite to the pixel result, both ways).
+     - Top-level test ``review_inject_decision`` (one tile in the last band, injection requested on the last line, injected result opposite to the pixel result, both ways). ``make formal`` (trigger, and ingress for the timed frame's number counted at the ports).
    * - 16
      - The scrubber finds a double-bit word in a READY bank, which stays READY, and the next swap makes it LIVE in place of a good bank.
      - high

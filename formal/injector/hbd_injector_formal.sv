@@ -207,7 +207,15 @@ module hbd_injector_formal #(
   // ENVIRONMENT
   // The ingress drops a frame while injection is accepted or active, an
   // open frame has been counted, and every end belongs to a counted frame.
-  // At most PIX_BOUND pixel frames are in flight, as argued in the RTL.
+  // At most PIX_BOUND pixel frames are in flight. This stays an assumption.
+  // At most 16 of them are ahead of the token stream, which formal/ingress
+  // proves on hbd_ingress and hbd_moments. The others have sent their frame
+  // end, and frames with tokens end at least 1,024 cycles apart and leave
+  // hbd_ensemble within L (below 2,048) of their end, so at most 3 remain.
+  // That time rests on the pipeline depths of hbd_features with hbd_history,
+  // the scorer's queue and lanes and hbd_ensemble, which are far too large
+  // for a proof here. Only the total is checked, in simulation, by the
+  // injector checker's a_pixel_count_bound.
   always @* begin
     if (rst_n && !fv_first_q) begin
       assume (!ing_sof_req || (!inj_active && !inj_accept && ing_in_frame));

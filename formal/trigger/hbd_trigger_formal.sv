@@ -178,6 +178,8 @@ module hbd_trigger_formal #(
 
   // ENVIRONMENT RULES
   // Frames are longer than L, so a last beat never meets a running timer.
+  // formal/ingress proves this at the small and default builds, where every
+  // frame the register check accepts has at least 1,024 beats.
   // A pixel decision comes once per timed frame, after its last beat and by
   // the edge that sets the pin, with its frame's number and a legal width
   // (1 to 255). With LATE_ENV set the decision rules are dropped, so
