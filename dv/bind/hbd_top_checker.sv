@@ -60,6 +60,13 @@ module hbd_top_checker #(
     input logic [ 31:0] ing_last_frame,
     input logic         ing_ctx_valid,
     input logic [ 31:0] ing_ctx_frame,
+    input logic         dec_valid,
+    input logic         dec_trigger,
+    input logic         dec_injected,
+    input logic [ 31:0] dec_frame,
+    input logic         ing_sof_req,
+    input logic         mom_release_valid,
+    input logic         mom_eof_now,        // frame end decided at F5, a cycle before its token
     input logic [ 11:0] applied_last_line,  // H - 1 taken by the ingress
     input logic [ 15:0] applied_pedestal
 );
@@ -315,6 +322,54 @@ module hbd_top_checker #(
   assert property (@(posedge clk) disable iff (!core_rst_n) ing_last_beat |-> open_valid &&
       ing_last_frame == open_frame);
 
+  // TRIGGERED FRAME NUMBER
+  // The pin rises only after a pixel decision with its trigger flag set has
+  // carried the number counted above for the latest accepted frame.
+  logic [31:0] accepted_frame;
+  logic        accepted_claimed;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      accepted_frame   <= '0;
+      accepted_claimed <= 1'b0;
+    end else if (ing_last_beat) begin
+      accepted_frame   <= open_frame;
+      accepted_claimed <= 1'b0;
+    end else if (dec_valid && !dec_injected && dec_trigger && dec_frame == accepted_frame) begin
+      accepted_claimed <= 1'b1;
+    end
+  end
+
+  a_trigger_frame :
+  assert property (@(posedge clk) disable iff (!core_rst_n) $rose(trigger_o) |-> accepted_claimed);
+
+  // PIXEL FRAMES AHEAD OF THE TOKEN STREAM
+  // Frames counted by the injector that the moments unit has neither
+  // released nor closed, the part of the injector's count ahead of the token
+  // stream. The same bound is proved in formal/ingress.
+  localparam int FRAMES_AHEAD_MAX = 16;
+
+  logic       eof_decided;
+  logic [7:0] frames_ahead;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      eof_decided  <= 1'b0;
+      frames_ahead <= '0;
+    end else begin
+      eof_decided  <= mom_eof_now;
+      frames_ahead <= frames_ahead + 8'(ing_sof_req) - 8'(mom_release_valid) - 8'(eof_decided);
+    end
+  end
+
+  a_frames_ahead :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+      32'(frames_ahead) + 32'(ing_sof_req) <= FRAMES_AHEAD_MAX);
+
+  a_frames_ahead_ends :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+      32'(mom_release_valid) + 32'(eof_decided) <= 32'(frames_ahead));
+
   // CORNER CASES
   // Records are rebuilt from the write data beats (word j in beat j / 4).
   // Frame height and pedestal are the ones the ingress took for the frame,
@@ -547,6 +602,13 @@ bind hbd_top hbd_top_checker #(
     .ing_last_frame   (ing_last_frame),
     .ing_ctx_valid    (ing_ctx_valid),
     .ing_ctx_frame    (ing_ctx[CTX_FRAME_LSB+:32]),
+    .dec_valid        (dec_valid),
+    .dec_trigger      (dec_trigger),
+    .dec_injected     (dec_injected),
+    .dec_frame        (er_data[ER_FRAME_LSB+:32]),
+    .ing_sof_req      (ing_sof_req),
+    .mom_release_valid(mom_release_valid),
+    .mom_eof_now      (u_moments.eof_now),
     .applied_last_line(u_ingress.frm_last_line),
     .applied_pedestal (u_ingress.frm_pedestal)
 );
