@@ -443,8 +443,13 @@ module hbd_ingress_formal #(
   wire fv_start_ok = rst_n && p_last_beat_frame && p_one_timer && p_trigger_frame && (&fv_inv);
   wire fv_timer_end = fv_timed && (fv_gap_q == GAP_TIMED);
 
+  // Tasks 2 and 3 start with no decision taken or seen, so theirs comes
+  // inside the trace.
+  wire fv_start_fresh = !fv_claimed_q && !fv_stale_q && !u_trig.trg_decided_q;
+
   always @* begin
     if (fv_first_q && REACH != 0) assume (fv_start_ok);
+    if (fv_first_q && REACH >= 2) assume (fv_start_fresh);
   end
 
   always @* begin
