@@ -114,12 +114,12 @@ module hbd_injector #(
   output ev_inj_err;
 
   // CONSTANTS
-  // Pixel frames in flight. A frame that sends no token is released at most
-  // 16 cycles after its start request is counted, and a run of tuser beats
-  // opens one frame per cycle, so at most 16 such frames are counted at once.
-  // Frames that send tokens span at least 1,024 cycles and leave the
-  // ensemble within L of their end, so with L below 2,048 at most 3 of them
-  // are counted. The checker holds the count to 24.
+  // Pixel frames in flight. A frame is released or closed about 15 cycles
+  // after its end and only one frame is open at a time, so at most 16 frames
+  // are ahead of the token stream. Frames that have sent their end token
+  // span at least 1,024 cycles and leave the ensemble within L of their end,
+  // so with L below 2,048 at most 3 more are counted. The checker holds the
+  // count to 24.
   localparam integer PIX_W = 6;
   localparam integer RES_W = 5;  // results awaited, bounded by the record buffer
   localparam integer GAP_W = 4;
