@@ -1149,6 +1149,12 @@ an apply that a shadow write at the edge of the ``tuser`` beat delays by a
 cycle. The trigger count comes at the first edge at which ``trigger_o`` is
 sampled high.
 
+A record and a scrubber find are counted at the edge after the one at which
+they are made, and the rules of `Requests that meet`_ refer to that making
+edge. So a ``RING_RD`` write that completes one edge before a record's count
+edge meets the record, and so does a ``tuser`` beat transferred one edge
+before a find's count edge.
+
 Decisions, records, loads, ECC finds, injection events and lost banks are
 made inside the block, and no port fixes their count edge. A clear or W1C
 near one of them can act before or after it. Software that needs exact

@@ -203,9 +203,24 @@ module hbd_loader #(
     endcase
   end
 
-  wire hdr_fail = good && beat_is_hdr && (hdr_code != LERR_NONE);
+  // The first bad field is held to the last header beat, because a read
+  // error on any header beat is reported ahead of the field checks.
+  reg  [3:0] hdr_first_q;
+  wire [3:0] hdr_first = (hdr_first_q != LERR_NONE) ? hdr_first_q : hdr_code;
+  wire hdr_end = good && (beat_q == HDR_BEATS - 1'b1);
+  wire hdr_fail = hdr_end && (hdr_first != LERR_NONE);
   wire beat_fail = take && head_err;
   wire fail_now = beat_fail || hdr_fail;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_first_q <= LERR_NONE;
+    end else if (start) begin
+      hdr_first_q <= LERR_NONE;
+    end else if (good && beat_is_hdr) begin
+      hdr_first_q <= hdr_first;
+    end
+  end
 
   // CRC-32 over every beat before the last
   wire [31:0] crc;
@@ -256,7 +271,7 @@ module hbd_loader #(
         if (fail_now) begin
           fail_q  <= 1'b1;
           abort_q <= 1'b1;
-          code_q  <= beat_fail ? LERR_RRESP : hdr_code;
+          code_q  <= beat_fail ? LERR_RRESP : hdr_first;
         end
         if (last_take) begin
           last_q <= 1'b1;

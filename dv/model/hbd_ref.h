@@ -177,12 +177,12 @@ uint64_t hbd_ref_scrub_settled(const hbd_ref_t *r);
    making time has passed are made. Call before hbd_ref_reg_expect. */
 void hbd_ref_advance(hbd_ref_t *r, uint64_t cycle);
 
-/* The open uncorrectable fault of a scrubbed bank is first found at edge
+/* The open uncorrectable fault of a scrubbed bank is first counted at edge
    cycle, which a test measures at the ports on a repeat of the same
-   stimulus. The find then acts ahead of a swap or a load command at that
-   edge, and it empties the bank only if the bank is still READY then.
-   Returns -1 when the bank holds no such fault or the edge lies outside
-   its find window. */
+   stimulus. The find is made at the edge before, where it acts ahead of a
+   swap or a load start at that edge, and it empties the bank only if the
+   bank is still READY then. Returns -1 when the bank holds no such fault or
+   the edge lies outside its find window. */
 int hbd_ref_scrub_found(hbd_ref_t *r, int bank, uint64_t cycle);
 
 /* A pixel frame's record is made the given number of edges after the

@@ -711,10 +711,11 @@ void test_rules_reset_set() {
 // finds no free slot unless a RING_RD write frees one first. The record's
 // edge is not seen at the ports, so it is measured from CNT_REC_MADE on
 // repeated one-band frames under a steady bus, twice with reads one edge
-// apart. The write then lands from three edges before that edge to three
-// after it. A write at or after the record's edge must leave it dropped as
-// overflow, and an earlier one must let it be written to slot 1. The model
-// is given the measured edge, and the measurement is repeated at the end.
+// apart. A record is made one edge before its count edge, and the write
+// lands from three edges before that making edge to three after it. A write
+// at or after the making edge must leave the record dropped as overflow, and
+// an earlier one must let it be written to slot 1. The model is given the
+// making edge, and the measurement is repeated at the end.
 void test_rules_ring_rd() {
   const Case &c = load_case(case_name("main256"));
   bus(steady_bus(4));
@@ -745,9 +746,10 @@ void test_rules_ring_rd() {
   int64_t delay = even < odd ? even : odd;
   check(std::abs(even - odd) <= 1, "frame record edge moved between repeats: %lld and %lld edges after the last beat",
         (long long)even, (long long)odd);
-  info("frame record made %lld edges after the last beat (reads %lld and %lld)", (long long)delay,
-       (long long)even, (long long)odd);
-  hbd_ref_rec_frame_delay(model(), (uint32_t)delay);
+  const int64_t made = delay - 1;
+  info("frame record counted %lld edges after the last beat (reads %lld and %lld), made at %lld", (long long)delay,
+       (long long)even, (long long)odd, (long long)made);
+  hbd_ref_rec_frame_delay(model(), (uint32_t)made);
 
   // a record dropped for a full ring is counted as overflow at the same edge
   ring_setup(kRing, 2);
@@ -769,9 +771,9 @@ void test_rules_ring_rd() {
     drain(100000);
   }
 
-  // The offset one edge before the record's edge goes last, so that a
-  // record the model waits for in vain there cannot disturb the others.
-  for (int j : {-3, -2, 0, 1, 2, 3, -1}) {
+  // The offset at the making edge goes last, so that a record the model
+  // waits for in vain there cannot disturb the others.
+  for (int j : {-3, -2, -1, 1, 2, 3, 0}) {
     ring_setup(kRing, 2);
     send_frame(first, back_to_back(300));
     settle();
@@ -781,7 +783,7 @@ void test_rules_ring_rd() {
     uint32_t written = rd(HBD_REG_CNT_REC_WRITTEN);
     wr(HBD_REG_IRQ_STATUS, HBD_BIT(HBD_IRQ_REC_OVF));
     int tag = send_frame(next, back_to_back(300));
-    wr_at(HBD_REG_RING_RD, 1, tag, kSmallH - 1, kSmallW / 4 - 1, (int)delay + j);
+    wr_at(HBD_REG_RING_RD, 1, tag, kSmallH - 1, kSmallW / 4 - 1, (int)made + j);
     settle();
     drain(100000);
     bool lost = rd(HBD_REG_CNT_REC_OVERFLOW) == dropped + 1;
@@ -790,11 +792,11 @@ void test_rules_ring_rd() {
     uint32_t wrp = rd(HBD_REG_RING_WR);
     if (j >= 0)
       check(lost && !kept && (irq & HBD_BIT(HBD_IRQ_REC_OVF)) && wrp == 1,
-            "RING_RD written %d edges after the record's edge: record %s, RING_WR %u", j,
+            "RING_RD written %d edges after the record's making edge: record %s, RING_WR %u", j,
             kept ? "written" : lost ? "dropped" : "lost without a count", wrp);
     else
       check(kept && !lost && !(irq & HBD_BIT(HBD_IRQ_REC_OVF)) && wrp == 0,
-            "RING_RD written %d edges before the record's edge: record %s, RING_WR %u", -j,
+            "RING_RD written %d edges before the record's making edge: record %s, RING_WR %u", -j,
             kept ? "written" : lost ? "dropped" : "lost without a count", wrp);
     rd(HBD_REG_RING_RD);
   }
@@ -1018,14 +1020,14 @@ void test_rules_inject_handover() {
 // count edge (CNT_ECC_UNCORR) follows that write by a fixed count. It is
 // measured on two repeats with reads one edge apart, checked against the
 // edge at which STATUS shows bank 1 EMPTY, and given to the model in each
-// later repeat. A frame start with a swap pending then meets the find from
-// two edges before to two after. At or after the find it must find bank 1
+// later repeat. The find is made one edge before its count edge. A frame start with a swap pending then meets the find from two
+// edges before its making edge to two after. At or after it, it must find bank 1
 // EMPTY, leave the swap pending and score under bank 0. Earlier it takes
 // the swap, and the find then marks the LIVE bank 1 corrupt. A CTRL.LOAD
-// write meets the find from three edges before to two after. The model
-// starts a load at the edge after its command and lets a find at that edge
-// go first, so a command one edge before the find or later must count it,
-// and an earlier one must leave the word unreported.
+// write meets the find from three edges before its making edge to two
+// after. A load starts at the edge after its command, and a find made in
+// the cycle the load starts is not reported, so a command at the making edge
+// or later must count the find, and an earlier one must leave it unreported.
 void test_rules_ready_find() {
   const Case &c = load_case(case_name("main256"));
   const Ensemble &live = c.ens[0];
@@ -1100,9 +1102,10 @@ void test_rules_ready_find() {
   });
 
   for (int j = -2; j <= 2; j++) {
-    const uint64_t find = setup() + (uint64_t)delay;
-    check(hbd_ref_scrub_found(model(), 1, find) == 0, "find at edge %llu outside the model's window",
-          (unsigned long long)find);
+    const uint64_t counted_at = setup() + (uint64_t)delay;
+    const uint64_t find = counted_at - 1;
+    check(hbd_ref_scrub_found(model(), 1, counted_at) == 0, "find counted at edge %llu outside the model's window",
+          (unsigned long long)counted_at);
     ctrl(HBD_CTRL_SWAP);
     const uint64_t start = find + (uint64_t)(int64_t)j;
     auto tag = std::make_shared<int>(0);
@@ -1113,7 +1116,7 @@ void test_rules_ready_find() {
       *tag = send_frame(pixel, back_to_back(300));
     });
     // the find not yet counted at the last read before its count edge shows, and counted at the next
-    uint64_t seen_before = find + (uint64_t)lag - (uint64_t)(j & 1);
+    uint64_t seen_before = counted_at + (uint64_t)lag - (uint64_t)(j & 1);
     wait_until(seen_before - 2);
     uint32_t count_before = rd_raw(HBD_REG_CNT_ECC_UNCORR);
     uint64_t at_before = last_access_edge();
@@ -1163,9 +1166,10 @@ void test_rules_ready_find() {
   }
 
   for (int j = -3; j <= 2; j++) {
-    const uint64_t find = setup() + (uint64_t)delay;
-    check(hbd_ref_scrub_found(model(), 1, find) == 0, "find at edge %llu outside the model's window",
-          (unsigned long long)find);
+    const uint64_t counted_at = setup() + (uint64_t)delay;
+    const uint64_t find = counted_at - 1;
+    check(hbd_ref_scrub_found(model(), 1, counted_at) == 0, "find counted at edge %llu outside the model's window",
+          (unsigned long long)counted_at);
     mem_put(kImageB, ready.image);
     wr(HBD_REG_MODEL_ADDR, kImageB);
     wr(HBD_REG_MODEL_LEN, (uint32_t)ready.image.size());
@@ -1181,7 +1185,7 @@ void test_rules_ready_find() {
     uint32_t irq = rd(HBD_REG_IRQ_STATUS);
     uint32_t uncorrectable = rd(HBD_REG_CNT_ECC_UNCORR);
     rd(HBD_REG_LOAD_STATUS);
-    bool counted = j >= -1;
+    bool counted = j >= 0;
     check(bank_state(status, 1) == 2 && !(status >> HBD_STAT_CORRUPT1 & 1),
           "load %d edges from the find: STATUS 0x%08x, bank 1 READY and clean expected", j, status);
     check(uncorrectable == (counted ? 1u : 0u) && ((irq >> HBD_IRQ_BANK_LOST & 1) != 0) == counted,
