@@ -620,6 +620,9 @@ static void band_done(hbd_ref_t *r, int band, uint64_t cycle) {
 
 /* PIXEL BEATS */
 static void open_frame(hbd_ref_t *r, uint64_t cycle) {
+  /* A scrubber find made at the edge of the tuser beat goes ahead of the
+     swap (specification, Requests that meet). */
+  ref_scrub_resolve(r, cycle + 1);
   start_of_frame(r, cycle, 0, &r->fctx);
   if (r->clr_next_pixel) {
     r->fctx.clr_persist = 1;

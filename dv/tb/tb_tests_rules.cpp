@@ -1106,6 +1106,7 @@ void test_rules_ready_find() {
     const uint64_t find = counted_at - 1;
     check(hbd_ref_scrub_found(model(), 1, counted_at) == 0, "find counted at edge %llu outside the model's window",
           (unsigned long long)counted_at);
+    info("frame start %d edges from the find's making edge", j);
     ctrl(HBD_CTRL_SWAP);
     const uint64_t start = find + (uint64_t)(int64_t)j;
     auto tag = std::make_shared<int>(0);
@@ -1173,6 +1174,7 @@ void test_rules_ready_find() {
     mem_put(kImageB, ready.image);
     wr(HBD_REG_MODEL_ADDR, kImageB);
     wr(HBD_REG_MODEL_LEN, (uint32_t)ready.image.size());
+    info("CTRL.LOAD %d edges from the find's making edge", j);
     const uint64_t command = find + (uint64_t)(int64_t)j;
     check(command > now() + 2, "load command at edge %llu planned too early", (unsigned long long)command);
     wait_until(command - 2);
