@@ -1205,8 +1205,9 @@ static void test_meet_edges(void) {
   static uint16_t px[256 * 256];
   size_t size = build_image(img);
 
-  /* a frame start at the find's edge finds the bank gone, one edge earlier takes it */
-  for (int j = -1; j <= 0; j++) {
+  /* the find is made one edge before its count edge, so a frame start at
+     either edge finds the bank gone and one two edges earlier takes it */
+  for (int j = -2; j <= 0; j++) {
     hbd_ref_t *r = hbd_ref_new(16, 512, 4, TREES, DEPTH);
     uint64_t find = ready_fault(r, img, size);
     uint32_t st;
@@ -1216,11 +1217,11 @@ static void test_meet_edges(void) {
     hbd_ref_beat(r, find + (uint64_t)(int64_t)j, 0, 1, 1);
     cyc = find + 10;
     st = reg(r, HBD_REG_STATUS);
-    CHECK_EQ(st >> 12 & 7, j == 0 ? 0 : 3);
-    CHECK_EQ(st >> 8 & 7, j == 0 ? 3 : 0);
-    CHECK_EQ(st >> HBD_STAT_SWAP_PEND & 1, j == 0);
+    CHECK_EQ(st >> 12 & 7, j >= -1 ? 0 : 3);
+    CHECK_EQ(st >> 8 & 7, j >= -1 ? 3 : 0);
+    CHECK_EQ(st >> HBD_STAT_SWAP_PEND & 1, j >= -1);
     CHECK_EQ(st >> HBD_STAT_CORRUPT1 & 1, 1);
-    CHECK_EQ(reg(r, HBD_REG_IRQ_STATUS) >> HBD_IRQ_BANK_LOST & 1, j == 0);
+    CHECK_EQ(reg(r, HBD_REG_IRQ_STATUS) >> HBD_IRQ_BANK_LOST & 1, j >= -1);
     CHECK_EQ(hbd_ref_warnings(r), 0);
     hbd_ref_free(r);
   }
