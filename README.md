@@ -281,22 +281,35 @@ found by a test, a probe or by reasoning.
   trigger unit test turns off every checker assertion during its stale-decision
   phase, because Verilator ignores the scope argument of `$assertoff`, and the
   env test checks that the checker fires the expected number of times. The
-  frame number that the trigger unit times is checked against frame starts
-  counted at the ports only in simulation (`a_last_beat_frame`), not proved.
+  frame number that the trigger unit times is proved equal to the frame
+  starts counted at the ports, and a last beat is proved never to meet a
+  running timer (`formal/ingress`, at the small and default builds only).
+  Its reach tasks start from states that meet the proof's invariants rather
+  than from reset, because an accepted frame takes over 1,024 cycles, so
+  accepts from reset are shown only by the top-level tests.
 - The scrubber reads one word a cycle only while the lane memories'
   maintenance read latency is at most 6 cycles. The scorer's is 5 when no
   tree evaluation holds its queue. The large build's model-store test checks
   the scrub read spacing but not a full pass.
 - A READY bank lost through a lane read cannot happen in the block and is
-  covered only by the model-store proof, which leaves lane errors free. A
-  scrubber find in a READY bank in the same cycle as a swap is reached only by
-  the model-store unit test.
-- The injector's bound of 24 pixel frames in flight is argued from pipeline
-  depths and asserted in simulation (at most 15 seen, in the small build's
-  glitch test). The proof of its counts (`formal/injector`) assumes this
-  bound. The injector unit test models its neighbours from the unit boundary
-  rules, so their cycle timing is approximate, and the end of injection
-  meeting a `tuser` beat is argued, not tested.
+  covered only by the model-store proof, which leaves lane errors free.
+  `rules_ready_find` meets a scrubber find in a READY bank with a frame start
+  and with a `CTRL.LOAD` on each edge around it, but it places them from an
+  edge it measures at the ports on an earlier repeat of the same stimulus,
+  so it relies on the scrubber's timing repeating exactly.
+- The injector's bound of 24 pixel frames in flight is proved only in part.
+  `formal/ingress` proves that at most 16 are ahead of the token stream, at
+  the small and default builds. Frames that have sent their end token leave
+  the ensemble within the latency budget of the feature engine, scorer and
+  ensemble, which is argued, not proved. The proof of the injector's counts
+  (`formal/injector`) therefore still assumes the bound, and the total is
+  asserted only in simulation (at most 15 seen, in the small build's glitch
+  test). The frames-ahead proof takes a frame end at the moments unit's
+  decision, because a tile token could hide an end token under a refused
+  geometry, and the moments checker's `a_one_token` excludes that only in
+  simulation. The injector unit test models its neighbours from the unit
+  boundary rules, so their cycle timing is approximate. The end of injection
+  meeting a `tuser` beat is checked at the top level by `rules_inject_edge`.
 - The tie rule of the log2 features is checked only in the feature unit test,
   at ties found with a C model of the log2 table format that is checked bit
   for bit against `hbd_log2`. The top-level model rounds the exact logarithm,
@@ -330,12 +343,12 @@ found by a test, a probe or by reasoning.
   before a planted uncorrectable word is certainly found), which no CI test
   reaches.
 - The scorer is laid out at the small build at most (`scorer_small`), so
-  two fan-outs of the default build's lane array are timed only before
-  placement. Each level's feature-vector register drives the 32:1 feature
-  multiplexer of all 16 lanes without a per-lane copy (about 74,000 flops
-  would be needed). The level-0 read enable (`sc_issue_slot`) is decoded
-  from the feature queue's head entry and reaches the read-enable copies of
-  all 16 lanes unregistered.
+  the default build's lane array is timed only before placement. Each
+  level's feature-vector register drives the 32:1 feature multiplexer of all
+  16 lanes without a per-lane copy (about 74,000 flops would be needed, and
+  one copy per group of four lanes about 18,400). The read enables and
+  prefixes that every lane copies come straight from scorer flops, and their
+  fan-out to 16 lanes has not been timed after placement either.
 - The model store's maintenance request still reaches the scorer's skid
   buffer combinationally (scrubber choice and port arbiter, then the buffer's
   flops). Only those central flops load it, and the nets from the buffer to
@@ -357,14 +370,19 @@ found by a test, a probe or by reasoning.
   edges of decision, record, load and ECC events are left open by the
   specification.
 - A read of the specification against the top-level suite listed 195 rules
-  that a top-level test can check. 21 are still checked by no top-level test,
-  among them the first failure reported when an image breaks several load
-  rules, an uncorrectable word in a READY bank meeting a swap or a load in the
-  same cycle, a `RING_RD` write in the cycle a record is made, frame-winner
-  ties, DLOGFLUX and DLOGMIN saturation, and counter wrap at 2^32, which the
-  ports cannot reach. That list predates `port_pprot` and `port_axi`, which
-  now check that `PPROT`, `RID` and `BID` are ignored and that `RLAST` is not
-  used for counting.
+  that a top-level test can check, 21 of them then checked by no top-level
+  test. The `rules_*`, `edge_*`, `port_*` and `reset_edges` tests now check
+  13 of those. Still unchecked at the top level are the valid-set rule
+  W * H / 4 > L (it cannot be broken at the default and small builds, whose
+  L is below the smallest frame), the exact scrub read spacing and a scrub
+  rewrite dropped by a load start (neither is timed from the ports), late
+  decisions and `CNT_CLR` clearing `STATUS.TRIG_LATE` (no stimulus makes a
+  decision late), and counter wrap and 32-bit frame numbers (2^32 events).
+- `rules_ring_rd` and `rules_ready_find` measure the count edge of a record
+  and of a scrubber find at the ports and take the making edge one edge
+  earlier (specification, Count edges). Their first version took the count
+  edge as the making edge and failed at that one edge. The block's timing
+  was then written into the specification, which had left it open.
 - `port_axi` drives a wrong `RLAST` on purpose, so it turns off the read
   checker's own `RLAST` check (`+rlast_free`) for its run. The top checker
   ends read bursts by their length in every test.
