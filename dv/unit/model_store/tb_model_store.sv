@@ -522,6 +522,7 @@ module tb_model_store;
   int visited_words[2] = '{0, 0};
   logic [LEVELS-1:0] lane_busy = '0;
   bit port_hold = 0;  // the scorer's queue is held full
+  logic [LEVELS-1:0] level_hold = '0;  // lane reads hold these levels
   int busy_pct = 12;
   logic [RSP_LAT-1:0] rsp_pipe_valid = '0;
   logic [CODE_W-1:0] rsp_pipe_data[RSP_LAT];
@@ -533,6 +534,8 @@ module tb_model_store;
     int level;
     bit read;
     bit loader;
+    bit rewrite;
+    int bank;
     logic [CODE_W-1:0] data;
     int age;
   } port_entry_t;
@@ -541,6 +544,7 @@ module tb_model_store;
   int queued_at_end = 0;
   logic [2:0] prev_state[2] = '{BANK_EMPTY, BANK_EMPTY};
   int loader_writes_held = 0;  // loader writes made later than the earliest cycle
+  int rewrites_made_unscrubbed = 0;  // scrub rewrites made in a bank no longer scrubbed
   logic port_full_q = 1'b0;
   logic port_done_q = 1'b0;
 
@@ -695,6 +699,8 @@ module tb_model_store;
         port_entry_t made;
         made = port_q.pop_front();
         if (made.loader && made.age > ISSUE_DLY) loader_writes_held++;
+        if (made.rewrite && !(bank_state(made.bank) inside {BANK_READY, BANK_LIVE, BANK_RETIRING}))
+          rewrites_made_unscrubbed++;
         if (made.read) begin
           rsp_pipe_valid[0] <= 1'b1;
           rsp_pipe_data[0]  <= made.data;
@@ -708,6 +714,8 @@ module tb_model_store;
         entry.level = int'(mnt_req_level);
         entry.read = !mnt_req_write;
         entry.loader = mnt_req_write && mnt_req_mask == 4'hF;
+        entry.rewrite = mnt_req_write && mnt_req_mask != 4'hF;
+        entry.bank = int'(mnt_req_addr) / (SLOTS << int'(mnt_req_level));
         entry.data = '0;
         entry.age = 0;
         if (port_q.size() >= PORT_DEPTH) begin
@@ -823,7 +831,7 @@ module tb_model_store;
         logic [LEVELS-1:0] busy_next;
         busy_next = '0;
         for (int d = 0; d < LEVELS; d++) begin
-          if ($urandom_range(99) < busy_pct) busy_next[d] = 1'b1;
+          if ($urandom_range(99) < busy_pct || level_hold[d]) busy_next[d] = 1'b1;
         end
         lane_busy <= busy_next;
         foreach (port_q[i]) port_q[i].age++;
@@ -1236,6 +1244,7 @@ module tb_model_store;
     check(ms_bank_corrupt == 2'b00, "scrub drop: no corrupt bit");
 
     phase_same_cycle_drop();
+    phase_queued_drop();
     phase_ready_lost();
     phase_find_meets_load();
 
@@ -1332,6 +1341,70 @@ module tb_model_store;
     check(ms_bank0_state == BANK_READY && ms_load_err_code == LERR_NONE,
           "same-cycle drop: load completes");
     check_bank(0, g0, "same-cycle drop");
+  endtask
+
+  // A scrub rewrite that the port took before a load starts into its bank,
+  // and that lane reads keep from its memory until the load runs, is not
+  // counted. It reaches the memory ahead of the loader's writes, so the
+  // loaded image is whole.
+  task automatic phase_queued_drop();
+    int level;
+    int lane;
+    int addr;
+    int corr_before;
+    int made_before;
+    int saved_busy = busy_pct;
+    longint seen_at;
+    bit write_seen;
+
+    check(ms_bank0_state == BANK_READY && ms_bank1_state == BANK_EMPTY,
+          "queued drop: bank 0 READY, bank 1 EMPTY");
+    busy_pct = 0;
+    next_scrub_word(level, lane, addr);
+    poison(level, lane, addr, 13);
+    scrub_last_level = -1;
+    @(negedge clk);
+    reg_scrub_interval = 1;
+    seen_at = cycle + 200;
+    while (!(scrub_last_level == level && scrub_last_lane == lane && scrub_last_addr == addr)
+           && cycle < seen_at)
+      @(posedge clk);
+    @(negedge clk);
+    reg_scrub_interval = 0;
+
+    // Hold the level once the port takes the rewrite
+    write_seen = 0;
+    while (!write_seen && cycle < seen_at) begin
+      @(posedge clk);
+      write_seen = mnt_req_valid && mnt_req_ready && mnt_req_write && mnt_req_mask != 4'hF;
+    end
+    @(negedge clk);
+    level_hold[level] = 1'b1;
+    check(write_seen, "queued drop: the port takes the rewrite");
+    corr_before = n_corr;
+    made_before = rewrites_made_unscrubbed;
+
+    // The load starts while the rewrite waits in the port
+    set_load(g1);
+    @(posedge clk);
+    load_sched = 1;
+    @(negedge clk);
+    @(negedge clk);
+    scrub_blocked_bank = 0;
+    check(ms_bank0_state == BANK_LOADING, "queued drop: bank 0 loading with the rewrite queued");
+    cycles(20);
+    @(negedge clk);
+    level_hold = '0;
+    wait_idle("queued drop");
+    scrub_blocked_bank = -1;
+    busy_pct = saved_busy;
+    check(rewrites_made_unscrubbed == made_before + 1,
+          "queued drop: the rewrite reached the memory after its bank started loading");
+    check(n_corr == corr_before,
+          "queued drop: a rewrite made after its bank started loading is not counted");
+    check(ms_bank0_state == BANK_READY && ms_load_err_code == LERR_NONE,
+          "queued drop: load completes");
+    check_bank(0, g1, "queued drop");
   endtask
 
   // An uncorrectable word of the READY bank checked in the cycle a load
