@@ -211,15 +211,19 @@ taken (``MNT_ISSUE_DLY``), and read data leaves 3 cycles after the access
 store counts them with ``mnt_req_done``. A load ends only when none of its
 writes is still queued, because a swap can follow at once and the next frame
 would otherwise read a bank whose last words have not landed. A scrub
-rewrite that was taken before a load starts into its bank is made before the
-loader's first write, because the loader's writes queue behind it.
+rewrite that was taken before a load starts into its bank can still be made
+in the loading bank, but always before the loader's first write, because the
+loader's writes queue behind it. The loader then writes the word again, so
+the loaded image is never changed by it.
 
 The scrubber is pipelined so that it can read one word every
 ``SCRUB_INT`` cycles, even at an interval of 1. Up to eight words sit between
 their read and their check or rewrite, in two small queues, and a waiting
 rewrite goes ahead of the next read. Every open word of a bank is dropped
-once the bank stops being scrubbed, and a correction is counted only when
-the port takes its rewrite. The load start is known only late in its cycle,
+once the bank stops being scrubbed. The scrubber keeps a rewrite flag and
+the bank of each request in the scorer's queue, and it counts a correction
+when ``mnt_req_done`` shows that its rewrite was made, and only if the bank
+is still scrubbed and did not start loading in that cycle. The load start is known only late in its cycle,
 behind the start-of-frame swap, so it reaches the scrubber registered. The
 scrubber therefore makes no request in a cycle with a load command, and a
 find in a bank that starts loading in that cycle is not reported. This keeps

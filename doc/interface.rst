@@ -608,10 +608,14 @@ A correctable word is rewritten with its corrected code word. The rewrite goes
 ahead of the scrubber's next read and is made 7 cycles after the read when no
 tree evaluation, loader write or ``CTRL.LOAD`` meets it. It delays the reads
 after it by at most one cycle. The word is counted in ``CNT_ECC_CORR`` when the
-rewrite is made. A load that starts into the bank before the rewrite is made,
-or in the same cycle, drops the rewrite, which is then not counted, so the
-loader owns the bank from its first cycle. A bank that becomes EMPTY before the
-rewrite drops it the same way. A word read from a bank that stops being
+rewrite is made at the memory, which is 2 cycles after the queue takes it
+when no tree evaluation holds the queue. A load that starts into the bank
+before the rewrite is made, or in the same cycle, drops the rewrite, which is
+then not counted, and a bank that becomes EMPTY before the rewrite drops it
+the same way. A dropped rewrite that the queue had already taken still
+reaches the memory, but always before the loader's first write to the bank,
+so the loader owns the bank's contents from its first write and the loaded
+image is unchanged. A word read from a bank that stops being
 scrubbed or starts loading before the read's result is checked is not reported
 at all.
 
@@ -1194,7 +1198,7 @@ below means that edge is also the one that transfers the named beat.
    * - ``CTRL.CNT_CLR`` and a counted event
      - A clear that completes at or before the count edge of the event leaves it counted, so the counter reads 1. For a pixel beat that is up to two edges after the beat.
    * - Scrub access and a loader write
-     - They never meet on a bank, because the scrubber only visits banks that are READY, LIVE or RETIRING and the loader only writes a LOADING bank. A scrub rewrite whose bank starts loading before it is made, or in the same cycle, is dropped and not counted. On the shared memory port a tree evaluation goes first, then the loader, then a scrub rewrite, then a scrub read.
+     - The scrubber only visits banks that are READY, LIVE or RETIRING and the loader only writes a LOADING bank. A scrub rewrite whose bank starts loading before it is made at the memory, or in the same cycle, is dropped and not counted. If the request queue had already taken it, it is made ahead of every loader write, which then overwrites the word. On the shared memory port a tree evaluation goes first, then the loader, then a scrub rewrite, then a scrub read.
    * - Uncorrectable word found in a READY bank and a swap
      - The find goes first. The bank becomes EMPTY, the swap is not taken and stays pending, and the frame keeps the LIVE bank it would have had without the request.
    * - Uncorrectable word found in a READY bank and ``CTRL.LOAD``

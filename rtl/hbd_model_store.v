@@ -448,6 +448,8 @@ module hbd_model_store #(
       .req_mask   (scrub_req_mask),
       .req_addr   (scrub_req_addr),
       .req_wdata  (scrub_req_wdata),
+      .port_take  (mnt_req_valid && mnt_req_ready),
+      .port_done  (mnt_req_done),
       .rsp_valid  (mnt_rsp_valid),
       .rsp_rdata  (mnt_rsp_rdata),
       .ev_corr    (ev_ecc_corr_scrub),

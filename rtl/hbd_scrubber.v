@@ -21,6 +21,8 @@ module hbd_scrubber #(
     req_mask,
     req_addr,
     req_wdata,
+    port_take,
+    port_done,
     rsp_valid,
     rsp_rdata,
     ev_corr,
@@ -49,6 +51,8 @@ module hbd_scrubber #(
   output [3:0] req_mask;
   output [MEM_AW-1:0] req_addr;
   output [4*CODE_W-1:0] req_wdata;
+  input port_take;  // the port took a request, from any client
+  input port_done;  // the oldest request taken reached the memories
   input rsp_valid;
   input [CODE_W-1:0] rsp_rdata;
 
@@ -390,19 +394,69 @@ module hbd_scrubber #(
     end
   end
 
+  // PORT QUEUE
+  // The scorer can hold a taken rewrite behind lane reads for a long time,
+  // so a correction is counted when the memory write is made. Each request
+  // in the scorer's queue keeps a rewrite flag and its bank here, oldest
+  // first.
+  localparam integer PORT_DEPTH = 3;
+  localparam integer PORT_W = 2;
+
+  reg     [    PORT_W-1:0] port_count_q;
+  reg     [PORT_DEPTH-1:0] port_rewrite_q;
+  reg     [PORT_DEPTH-1:0] port_bank_q;
+  reg     [PORT_DEPTH-1:0] port_rewrite_next;
+  reg     [PORT_DEPTH-1:0] port_bank_next;
+  wire    [    PORT_W-1:0] port_left = port_count_q - {{(PORT_W - 1) {1'b0}}, port_done};
+  wire                     made_rewrite = port_done && port_rewrite_q[0];
+  wire                     made_bank = port_bank_q[0];
+  integer                  entry;
+
+  always @(*) begin
+    port_rewrite_next = port_done ? {1'b0, port_rewrite_q[PORT_DEPTH-1:1]} : port_rewrite_q;
+    port_bank_next    = port_done ? {1'b0, port_bank_q[PORT_DEPTH-1:1]} : port_bank_q;
+    for (entry = 0; entry < PORT_DEPTH; entry = entry + 1) begin
+      if (port_take && port_left == entry[PORT_W-1:0]) begin
+        port_rewrite_next[entry] = rewrite_go;
+        port_bank_next[entry]    = rw_head_tag[TAG_BANK];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_count_q   <= {PORT_W{1'b0}};
+      port_rewrite_q <= {PORT_DEPTH{1'b0}};
+      port_bank_q    <= {PORT_DEPTH{1'b0}};
+    end else begin
+      port_count_q   <= port_left + {{(PORT_W - 1) {1'b0}}, port_take};
+      port_rewrite_q <= port_rewrite_next;
+      port_bank_q    <= port_bank_next;
+    end
+  end
+
   // EVENTS
+  // A rewrite made in a bank that has started loading or is no longer
+  // scrubbed still reaches the memory, ahead of every loader write, so it
+  // only goes uncounted. A load start in the cycle of the write is seen one
+  // cycle later through the registered load start.
   reg ev_corr_q;
+  reg corr_bank_q;
   reg ev_uncorr_q;
   reg uncorr_bank_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ev_corr_q     <= 1'b0;
+      corr_bank_q   <= 1'b0;
       ev_uncorr_q   <= 1'b0;
       uncorr_bank_q <= 1'b0;
     end else begin
-      ev_corr_q   <= rewrite_go;
+      ev_corr_q   <= made_rewrite && bank_scrubbed[made_bank];
       ev_uncorr_q <= ck_bad;
+      if (made_rewrite) begin
+        corr_bank_q <= made_bank;
+      end
       if (ck_bad) begin
         uncorr_bank_q <= ck_tag_q[TAG_BANK];
       end
@@ -429,7 +483,7 @@ module hbd_scrubber #(
   assign req_mask    = 4'b0001 << req_lane[1:0];
   assign req_addr    = req_tag[TAG_ADDR_LSB+:MEM_AW];
   assign req_wdata   = {4{rw_head_code}};
-  assign ev_corr     = ev_corr_q;
+  assign ev_corr     = ev_corr_q && !load_start_q[corr_bank_q];
   assign ev_uncorr   = ev_uncorr_q && !load_start_q[uncorr_bank_q];
   assign uncorr_bank = uncorr_bank_q;
 

@@ -44,6 +44,7 @@ module hbd_model_store_checker #(
     input                mnt_req_done,
     input [         1:0] port_count,
     input [         1:0] ld_pend,
+    input [         1:0] scrub_port_count,
     input                ld_done,
     input [        23:0] reg_scrub_interval,
     input [         3:0] scrub_open,
@@ -387,6 +388,10 @@ module hbd_model_store_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) ld_done |-> ld_pend == 2'd0)
   else fail("load ended with a write still queued");
 
+  a_scrub_port_count :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_port_count == port_count)
+  else fail("scrubber's view of the port queue differs from the port count");
+
   // LOADER READ CLIENT
   int unsigned beats_in = 0;
 
@@ -450,6 +455,7 @@ bind hbd_model_store hbd_model_store_checker #(
     .mnt_req_done(mnt_req_done),
     .port_count(port_count_q),
     .ld_pend(ld_pend_q),
+    .scrub_port_count(u_scrubber.port_count_q),
     .ld_done(ld_done),
     .reg_scrub_interval(reg_scrub_interval),
     .scrub_open(u_scrubber.open_q),

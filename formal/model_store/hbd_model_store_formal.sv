@@ -293,6 +293,9 @@ module hbd_model_store_formal #(
   i_port_loader :
   assert property (@(posedge clk) !rst_n || u_dut.ld_pend_q <= u_dut.port_count_q);
 
+  i_scrub_port :
+  assert property (@(posedge clk) !rst_n || u_dut.u_scrubber.port_count_q == u_dut.port_count_q);
+
   i_legal :
   assert property (@(posedge clk) !rst_n || (state0 <= BANK_RETIRING && state1 <= BANK_RETIRING));
 
