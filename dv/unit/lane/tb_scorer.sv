@@ -206,14 +206,12 @@ module tb_scorer #(
 
   // Tokens go on the feature stream only while the queue has room for the
   // kind by the stated bound. Tokens still in the lanes count as queued, so
-  // the estimate is safe.
+  // the estimate is safe. The injector can fill every entry with tiles, so a
+  // feature token that follows an injected frame also waits for a free entry.
   task automatic send_token(input bit use_inj, input token_t token);
     if (!use_inj) begin
-      while ((token.kind == TOK_TILE) ? (count_sent(
-          1
-      ) >= TILES_X_MAX) : (count_sent(
-          0
-      ) >= 2)) begin
+      while (((token.kind == TOK_TILE) ? (count_sent(1) >= TILES_X_MAX) : (count_sent(0) >= 2))
+             || sent.size() >= TILES_X_MAX + 2) begin
         @(negedge clk);
       end
       #1;
@@ -452,11 +450,14 @@ module tb_scorer #(
   typedef struct {
     longint            taken;
     logic [CODE_W-1:0] code;
+    bit                pair;  // taken behind a queued write of its word
   } response_t;
 
   response_t responses[$];
   int mnt_writes = 0;
   int mnt_reads = 0;
+  bit pair_read = 0;  // the next read follows a write of the same word
+  int cov_pair_held = 0;  // such reads taken with that write still queued and held
 
   function automatic logic [MEM_AW-1:0] mem_addr(input int level, input int bank, input int slot,
                                                  input int node);
@@ -482,6 +483,8 @@ module tb_scorer #(
       #1;
     end
     if (!write) begin
+      response.pair = pair_read
+          && (u_dut.sc_mnt_head_valid || (u_dut.sc_mnt_valid_s0 && !u_dut.mnt_req_done));
       response.taken = cycle + 1;
       response.code = expected;
       responses.push_back(response);
@@ -508,6 +511,7 @@ module tb_scorer #(
               $sformatf("read taken at %0d answered at %0d", responses[0].taken, now));
         check(mnt_rsp_rdata == responses[0].code, $sformatf(
               "read data %h, expected %h", mnt_rsp_rdata, responses[0].code));
+        if (responses[0].pair && now - responses[0].taken > RSP_MIN) cov_pair_held++;
         void'(responses.pop_front());
       end
     end else if (responses.size() > 0 && now - responses[0].taken > RSP_MAX) begin
@@ -561,6 +565,28 @@ module tb_scorer #(
                wdata, '0);
   endtask
 
+  // A word is written and read straight back, so that lane reads often hold
+  // both in the queue together. The read must return the new word.
+  task automatic write_read_pairs(input int bank, input int pairs);
+    int level, lane, slot, node;
+    logic [4*CODE_W-1:0] wdata;
+    logic [MEM_AW-1:0] addr;
+    for (int i = 0; i < pairs; i++) begin
+      level = urand(LEVELS);
+      lane = urand(LANES);
+      slot = urand(SLOTS);
+      node = urand(1 << level);
+      addr = mem_addr(level, bank, slot, node);
+      wdata = (4 * CODE_W)'({5{32'(ref_rand())}});
+      wdata[(lane%4)*CODE_W+:CODE_W] = CODE_W'(ref_corrupt(bank, level, lane, slot, node, 1));
+      mnt_access(1'b1, level, lane / 4, 4'b0001 << (lane % 4), addr, wdata, '0);
+      pair_read = 1;
+      mnt_access(1'b0, level, lane / 4, 4'b0001 << (lane % 4), addr, '0, CODE_W'(ref_code(
+                 bank, level, lane, slot, node)));
+      pair_read = 0;
+    end
+  endtask
+
   // Loads a new model into a bank, then stores single and double bit errors
   // in every level.
   task automatic load_bank(input int bank, input int busy_bank, input bit traffic);
@@ -573,6 +599,7 @@ module tb_scorer #(
           write_address(bank, level, slot_index, node_index);
           if (traffic && urand(16) == 0) read_random(busy_bank);
           if (traffic && urand(32) == 0) rewrite_random(busy_bank);
+          if (traffic && urand(32) == 0) write_read_pairs(bank, 1);
         end
       end
     end
@@ -652,6 +679,7 @@ module tb_scorer #(
     check(cov_inj_stall > 0 || SLOTS < 32, "injector never held off");
     check(cov_queue_full > 0 || SLOTS < 32, "queue never full");
     check(cov_mnt_held > 0, "maintenance never held off by a lane read");
+    check(cov_pair_held > 0, "no read held behind a queued write of its word");
     check(cov_corrected > 0, "no corrected evaluation");
     check(cov_uncorrectable > 0, "no uncorrectable evaluation");
     for (int level = 0; level < LEVELS; level++) begin
@@ -662,6 +690,7 @@ module tb_scorer #(
     check(ref_equal_count() > 0, "no feature equal to its threshold");
     $display("lanes %0d trees %0d depth %0d: %0d maintenance writes, %0d reads", LANES, TREES,
              DEPTH, mnt_writes, mnt_reads);
+    $display("%0d reads held behind a queued write of the same word", cov_pair_held);
     $display("%0d tokens met an idle queue, %0d waited behind others", cov_idle_queue,
              cov_queued);
     $display("%0d passed, %0d failed", passed, failed);
