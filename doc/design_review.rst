@@ -96,3 +96,25 @@ listed under Known issues in the README.
      - high
      - An uncorrectable word in a READY bank returns it to EMPTY with ``IRQ_BANK_LOST`` and its corrupt bit set, resolved before a swap in the same cycle, so the swap stays pending.
      - Top-level test ``review_ready_corrupt`` (a single-bit and then a double-bit fault in a READY bank under the scrubber, then a swap request).
+
+Maintenance queue
+-----------------
+
+The request queue in front of the lane memories changes the architecture, so
+its cases were worked through the same way: a request against a lane read
+that starts in its cycle, back-to-back requests to one level, reset, the
+loader's end against a swap, and scrub accesses against load starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - 17
+     - Lane reads hold a level while the queue has taken a scrub rewrite for it, and a ``CTRL.LOAD`` then starts a load into the rewrite's bank. The correction was counted when the queue took the rewrite, and the write is made later in the loading bank. An uncorrectable find that empties a READY bank meets a queued rewrite the same way.
+     - medium
+     - The scrubber keeps a rewrite flag and bank for each queued request and counts a correction only when ``mnt_req_done`` shows its write made in a bank that is still scrubbed and does not start loading in that cycle. The write still reaches the memory, always ahead of the loader's first write, which writes the word again, so the loaded image is unchanged.
+     - Model-store unit test (the queued-drop phase holds the rewrite's level across a load start). Checker assertion ``a_scrub_port_count`` and proof property ``i_scrub_port``.

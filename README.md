@@ -344,10 +344,31 @@ found by a test, a probe or by reasoning.
   and model-store unit tests, the model-store proof, the small build's
   top-level set and eight tests of the default build (`main`, `scrub`,
   `store_errors`, `store_blanking`, `review_scrub_rate`,
-  `review_ready_corrupt`, `review_store_rules`, `rate`). It has had no design
-  review of its own and has not been synthesized, `make coverage` and `make
-  mutants` were not run on it, and the scrub hold-back per scored tile
-  (specification, Model store) was argued for it, not measured.
+  `review_ready_corrupt`, `review_store_rules`, `rate`). Its cases were then
+  worked through as later work (design review, Maintenance queue), and the
+  scrubber's count at the memory write that came of it was run in `make
+  test-lane`, `make test-model_store`, the model-store proof and nine tests of
+  the small build (`main`, `scrub`, `review_scrub_rate`,
+  `review_ready_corrupt`, `store_errors`, `store_blanking`,
+  `review_store_rules`, `review_store` and the known failure
+  `rules_ready_find`, which fails the same ten checks as before), and in five
+  tests of the default build (`scrub`, `review_scrub_rate`,
+  `review_ready_corrupt`, `store_errors`, `rate`). The queue has not been
+  synthesized, `make coverage` and `make mutants` were not run on it, and the
+  scrub hold-back per scored tile (specification, Model store) was argued for
+  it, not measured.
+- A scrub rewrite that the queue took before a load started into its bank,
+  or before an uncorrectable find emptied it, is not counted but is still
+  written into the bank's memory, ahead of the loader's first write. This is
+  harmless only because a successful load writes every word of the bank and
+  a failed one leaves it EMPTY. The large build's model-store test runs the
+  short set, which does not include the queued-drop phase.
+- The scorer's reference copy of the maintenance request follows the tag
+  pipeline's read schedule (`sc_job_s`), while each lane follows its own
+  registered copy of `sc_read_next`. The two are equal by construction and
+  compared only in simulation (`a_lane_first_copy`, `a_copy_agrees`), so a
+  change to the level-0 read enable must keep `sc_job_s[0]` the registered
+  image of `sc_read_next[0]`.
 - Count edges (specification, Count edges) are probed at the top level for
   every pixel-beat event, `CNT_TRIGGERS` and `IRQ_TRIGGER`, with a clear or
   W1C on each edge around the count edge (`spec_clear_edge`, `edge_swap`,
