@@ -1245,6 +1245,7 @@ module tb_model_store;
 
     phase_same_cycle_drop();
     phase_queued_drop();
+    phase_lost_drop();
     phase_ready_lost();
     phase_find_meets_load();
 
@@ -1405,6 +1406,45 @@ module tb_model_store;
     check(ms_bank0_state == BANK_READY && ms_load_err_code == LERR_NONE,
           "queued drop: load completes");
     check_bank(0, g1, "queued drop");
+  endtask
+
+  // A correctable word and, next in the walk, an uncorrectable one in the
+  // READY bank. The second find empties the bank after the port has taken the
+  // first word's rewrite and before the write is made, so the correction is
+  // not counted.
+  task automatic phase_lost_drop();
+    int level;
+    int lane;
+    int addr;
+    int corr_before = n_corr;
+    int uncorr_before = n_uncorr;
+    int lost_before = n_lost;
+    int made_before = rewrites_made_unscrubbed;
+    int saved_busy = busy_pct;
+    longint timeout;
+
+    check(ms_bank0_state == BANK_READY && ms_bank1_state == BANK_EMPTY,
+          "lost drop: bank 0 READY, bank 1 EMPTY");
+    busy_pct = 0;
+    next_scrub_word(level, lane, addr);
+    check(lane < LANES - 1, "lost drop: the next word's neighbour is in the same row");
+    exp_uncorr = 0;
+    poison(level, lane, addr, 6);
+    poison(level, lane + 1, addr, 3, 21);
+    @(negedge clk);
+    reg_scrub_interval = 1;
+    timeout = cycle + 2000;
+    while (ms_bank0_state != BANK_EMPTY && cycle < timeout) @(posedge clk);
+    scrub_stop();
+    busy_pct = saved_busy;
+    check(ms_bank0_state == BANK_EMPTY && ms_bank_corrupt == 2'b01 && n_lost == lost_before + 1
+          && n_uncorr == uncorr_before + 1, "lost drop: bank 0 lost to the uncorrectable word");
+    check(rewrites_made_unscrubbed == made_before + 1,
+          "lost drop: the rewrite reached the memory after its bank was emptied");
+    check(n_corr == corr_before, "lost drop: a rewrite made after its bank emptied is not counted");
+    load(g1, "reload after lost drop");
+    check(ms_bank0_state == BANK_READY && ms_bank_corrupt == 2'b00,
+          "lost drop: reload makes bank 0 READY and clean");
   endtask
 
   // An uncorrectable word of the READY bank checked in the cycle a load
