@@ -117,4 +117,4 @@ loader's end against a swap, and scrub accesses against load starts.
      - Lane reads hold a level while the queue has taken a scrub rewrite for it, and a ``CTRL.LOAD`` then starts a load into the rewrite's bank. The correction was counted when the queue took the rewrite, and the write is made later in the loading bank. An uncorrectable find that empties a READY bank meets a queued rewrite the same way.
      - medium
      - The scrubber keeps a rewrite flag and bank for each queued request and counts a correction only when ``mnt_req_done`` shows its write made in a bank that is still scrubbed and does not start loading in that cycle. The write still reaches the memory, always ahead of the loader's first write, which writes the word again, so the loaded image is unchanged.
-     - Model-store unit test (the queued-drop phase holds the rewrite's level across a load start, and the lost-drop phase empties the READY bank between the rewrite's take and its write). Checker assertion ``a_scrub_port_count`` and proof property ``i_scrub_port``.
+     - Model-store unit test (phases that hold the rewrite's level across a load start, free it in the cycle the load starts, and empty the READY bank between the rewrite's take and its write). Checker assertion ``a_scrub_port_count`` and proof property ``i_scrub_port``.

@@ -1245,6 +1245,7 @@ module tb_model_store;
 
     phase_same_cycle_drop();
     phase_queued_drop();
+    phase_made_meets_load();
     phase_lost_drop();
     phase_ready_lost();
     phase_find_meets_load();
@@ -1279,6 +1280,7 @@ module tb_model_store;
   bit write_meets_load = 0;
   bit find_meets_swap = 0;
   bit check_meets_load = 0;
+  bit made_meets_load = 0;
 
   always @(posedge clk) begin
     if (rst_n && u_model_store.u_scrubber.rw_held[u_model_store.u_scrubber.rw_head_q]
@@ -1289,6 +1291,9 @@ module tb_model_store;
       find_meets_swap <= 1'b1;
     if (rst_n && u_model_store.u_scrubber.ck_valid_q && u_model_store.load_start[0])
       check_meets_load <= 1'b1;
+    if (rst_n && port_done_q && port_q.size() != 0 && port_q[0].rewrite && port_q[0].bank == 0
+        && u_model_store.load_start[0])
+      made_meets_load <= 1'b1;
   end
 
   // A scrub write-back on a free port in the cycle a load starts into its
@@ -1406,6 +1411,60 @@ module tb_model_store;
     check(ms_bank0_state == BANK_READY && ms_load_err_code == LERR_NONE,
           "queued drop: load completes");
     check_bank(0, g1, "queued drop");
+  endtask
+
+  // A scrub rewrite held in the port reaches the memory in the cycle a load
+  // starts into its bank, and is not counted
+  task automatic phase_made_meets_load();
+    int level;
+    int lane;
+    int addr;
+    int corr_before;
+    int saved_busy = busy_pct;
+    longint seen_at;
+    bit write_seen;
+
+    check(ms_bank0_state == BANK_READY && ms_bank1_state == BANK_EMPTY,
+          "made and load: bank 0 READY, bank 1 EMPTY");
+    busy_pct = 0;
+    next_scrub_word(level, lane, addr);
+    poison(level, lane, addr, 17);
+    scrub_last_level = -1;
+    @(negedge clk);
+    reg_scrub_interval = 1;
+    seen_at = cycle + 200;
+    while (!(scrub_last_level == level && scrub_last_lane == lane && scrub_last_addr == addr)
+           && cycle < seen_at)
+      @(posedge clk);
+    @(negedge clk);
+    reg_scrub_interval = 0;
+    write_seen = 0;
+    while (!write_seen && cycle < seen_at) begin
+      @(posedge clk);
+      write_seen = mnt_req_valid && mnt_req_ready && mnt_req_write && mnt_req_mask != 4'hF;
+    end
+    @(negedge clk);
+    level_hold[level] = 1'b1;
+    check(write_seen, "made and load: the port takes the rewrite");
+    corr_before = n_corr;
+    made_meets_load = 0;
+    set_load(g0);
+    cycles(10);
+
+    // The level frees for the cycle in which the load command arrives
+    @(negedge clk);
+    level_hold = '0;
+    @(posedge clk);
+    load_sched = 1;
+    cycles(4);
+    wait_idle("made and load");
+    busy_pct = saved_busy;
+    check(made_meets_load, "made and load: the rewrite was made in the cycle the load started");
+    check(n_corr == corr_before,
+          "made and load: a rewrite made in the cycle its bank starts loading is not counted");
+    check(ms_bank0_state == BANK_READY && ms_load_err_code == LERR_NONE,
+          "made and load: load completes");
+    check_bank(0, g0, "made and load");
   endtask
 
   // A correctable word and, next in the walk, an uncorrectable one in the

@@ -362,7 +362,7 @@ found by a test, a probe or by reasoning.
   written into the bank's memory, ahead of the loader's first write. This is
   harmless only because a successful load writes every word of the bank and
   a failed one leaves it EMPTY. The large build's model-store test runs the
-  short set, which does not include the queued-drop phase.
+  short set, which leaves out the tests of these cases.
 - The scorer's reference copy of the maintenance request follows the tag
   pipeline's read schedule (`sc_job_s`), while each lane follows its own
   registered copy of `sc_read_next`. The two are equal by construction and
