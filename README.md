@@ -351,12 +351,12 @@ found by a test, a probe or by reasoning.
   the small build (`main`, `scrub`, `review_scrub_rate`,
   `review_ready_corrupt`, `store_errors`, `store_blanking`,
   `review_store_rules`, `review_store` and the known failure
-  `rules_ready_find`, which fails the same ten checks as before), and in five
-  tests of the default build (`scrub`, `review_scrub_rate`,
-  `review_ready_corrupt`, `store_errors`, `rate`). The queue has not been
-  synthesized, `make coverage` and `make mutants` were not run on it, and the
-  scrub hold-back per scored tile (specification, Model store) was argued for
-  it, not measured.
+  `rules_ready_find`, which fails the same ten checks as before), five tests
+  of the default build (`scrub`, `review_scrub_rate`, `review_ready_corrupt`,
+  `store_errors`, `rate`) and two of the middle build (`main`, `rate`). The
+  queue has not been synthesized, `make coverage` and `make mutants` were not
+  run on it, and the scrub hold-back per scored tile (specification, Model
+  store) was argued for it, not measured.
 - A scrub rewrite that the queue took before a load started into its bank,
   or before an uncorrectable find emptied it, is not counted but is still
   written into the bank's memory, ahead of the loader's first write. This is
