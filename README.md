@@ -137,9 +137,9 @@ development machine.
 | middle and large builds at the top level | every record, trigger and register equal to the model | | `make test` (top_middle, top_large) |
 | record-buffer overflow with AW, W or B held in record modes 0, 1 and 2 | the first 9 records written and the rest dropped and counted | no record lost uncounted | `make test` (top_*: records_hold) |
 | scrub pass time | 2 x W x SCRUB_INT cycles at intervals 1, 2 and 8 | one word every SCRUB_INT cycles | `make test` (model_store) |
-| code coverage | 99.9 % of 3,420 lines and 99.9 % of 2,029 branches, 13 exclusions with reasons, the corner-case cover points hit | 90 % of lines and of branches | `make coverage` |
+| code coverage | 100.0 % of 3,514 lines and 99.9 % of 2,071 branches (3 not reached), 13 exclusions with reasons, every cover point hit | 90 % of lines and of branches | `make coverage` |
 | mutation campaign | 29 of 30 killed, 1 waived (m14), none survived | a survivor gets a test, at most two waived | `make mutants` |
-| `make ci` wall time | 45 minutes on a clean clone with a cold compiler cache, with three layouts sharing the machine | about 30 minutes | `.ci/run` |
+| `make ci` wall time | 51 minutes on a clean clone with a cold compiler cache, with a full synthesis and four layouts sharing the machine (8,247,901 checks passed, 53 top-level tests each at the default and small builds, 30 proofs) | about 30 minutes | `.ci/run` |
 
 ## Synthesis
 
@@ -353,23 +353,12 @@ found by a test, a probe or by reasoning.
   buffer combinationally (scrubber choice and port arbiter, then the buffer's
   flops). Only those central flops load it, and the nets from the buffer to
   the lanes start at its registers.
-- The maintenance queue in front of the lane memories was run in the scorer
-  and model-store unit tests, the model-store proof, the small build's
-  top-level set and eight tests of the default build (`main`, `scrub`,
-  `store_errors`, `store_blanking`, `review_scrub_rate`,
-  `review_ready_corrupt`, `review_store_rules`, `rate`). Its cases were then
-  worked through as later work (design review, Maintenance queue), and the
-  scrubber's count at the memory write that came of it was run in `make
-  test-lane`, `make test-model_store`, the model-store proof and nine tests of
-  the small build (`main`, `scrub`, `review_scrub_rate`,
-  `review_ready_corrupt`, `store_errors`, `store_blanking`,
-  `review_store_rules`, `review_store` and the known failure
-  `rules_ready_find`, which fails the same ten checks as before), five tests
-  of the default build (`scrub`, `review_scrub_rate`, `review_ready_corrupt`,
-  `store_errors`, `rate`) and two of the middle build (`main`, `rate`). The
-  queue has not been synthesized, `make coverage` and `make mutants` were not
-  run on it, and the scrub hold-back per scored tile (specification, Model
-  store) was argued for it, not measured.
+- The scrub hold-back per scored tile (specification, Model store) was
+  argued for the maintenance queue, not measured. The queue passes every
+  part of `make ci` (see Measured results), and the scrubber's correction
+  count at the memory write (design review, Maintenance queue) was added
+  after a design review of the queue found corrections counted when the
+  queue took the rewrite.
 - A scrub rewrite that the queue took before a load started into its bank,
   or before an uncorrectable find emptied it, is not counted but is still
   written into the bank's memory, ahead of the loader's first write. This is
