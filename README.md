@@ -139,7 +139,7 @@ development machine.
 | scrub pass time | 2 x W x SCRUB_INT cycles at intervals 1, 2 and 8 | one word every SCRUB_INT cycles | `make test` (model_store) |
 | code coverage | 100.0 % of 3,514 lines and 99.9 % of 2,071 branches (3 not reached), 13 exclusions with reasons, every cover point hit | 90 % of lines and of branches | `make coverage` |
 | mutation campaign | 29 of 30 killed, 1 waived (m14), none survived | a survivor gets a test, at most two waived | `make mutants` |
-| `make ci` wall time | 51 minutes on a clean clone with a cold compiler cache, with a full synthesis and four layouts sharing the machine (8,247,901 checks passed, 53 top-level tests each at the default and small builds, 30 proofs) | about 30 minutes | `.ci/run` |
+| `make ci` wall time | 51 minutes on a clean clone with a cold compiler cache, with a full synthesis and five layouts sharing the machine (8,247,901 checks passed, 53 top-level tests each at the default and small builds, 30 proofs) | about 30 minutes | `.ci/run` |
 
 ## Synthesis
 
