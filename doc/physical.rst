@@ -33,6 +33,37 @@ A missing report, an unparsed line or a failed unit makes the target fail.
 Recovery and removal checks of the asynchronous reset are included, because
 the reset net is buffered by then. No timing exception is used.
 
+Floorplan settings
+------------------
+
+A setting that only one unit needs is its ``pnr_opt_<unit>`` entry in
+``syn/pnr.mk``, with the reason next to it. Two units have one. ``rst_sync``
+gets a larger core, and the tree lane has its macros placed by hand
+(``syn/tree_lane_macros.tcl``) in a fixed die of 161.28 um x 181.44 um.
+
+Every pin of the ASAP7 fakeram and fakeregfile macros is on M4 at the
+macro's left edge (210 pins on the 33.6 um edge of ``fakeregfile_128x64``),
+and the macros block M1 to M4. The lane has 19 of them, and nothing else
+in the block has as many in one unit:
+
+- At a 25 % utilization and the shared 2 um halo, the macro placer stacked
+  the 15 register files in columns 4 um apart, and 12 of the 19 macros had
+  their pin edge 4 um from the back of another macro. The 2 um row cut
+  around every macro leaves no rows in such a gap, so all escape routes and
+  the 1,362 tie cells of the constant write-mask and data bits had to leave
+  through it. The earlier run with these settings spent about 90 minutes
+  in global routing without converging.
+- A 10 um side halo and a 15 % utilization (a 250 um die) gave 20 um row
+  channels, and global routing then converged in 16 s. The detailed router
+  was stopped by the out-of-memory killer at 15.8 GB in its first iteration
+  on that die, which carries 5.2 million M1 to M2 rail vias.
+- The hand placement puts every macro in R0 with a row channel of about
+  18 um in front of its pins: four columns of register files with the small
+  level memories on top of the fourth, and the leaf macro at the right. The
+  die is less than half the area of the 250 um one. The y origins are
+  multiples of 2.16 um, which keeps every pin on an M4 track and every macro
+  edge on the row grid.
+
 Units
 -----
 
@@ -278,13 +309,18 @@ ahead of the scrubber, and the ``regs`` row the state before the count-edge
 registers. Its worst WC setup path is the recovery check from
 ``rst_n`` to an asynchronous set pin of the loader's CRC register.
 
-The other units were not laid out. ``tree_lane`` reached global routing and
-was stopped while the router was still removing overflow, after more than 30
-congestion iterations and about 90 minutes, with the ``clk`` non-default rule
-dropped to relieve congestion. ``injector``, ``history``, both
-multipliers, ``div``, ``log2``, ``features_flux``, ``ensemble`` and
-``scorer_small`` did not start. The units of ``hbd_moments`` and
-``hbd_features`` that are laid out do not cover their glue logic.
+``tree_lane`` has no row yet. The run with the earlier floorplan was
+stopped in global routing (see Floorplan settings). The run with the hand
+placement, started from scratch by ``make pnr-tree_lane`` at main afbe1b6,
+finished global routing with no overflow on any layer, and the flow's
+metrics after global routing gave a WC setup slack of 1,046 ps and a hold
+slack of 2.5 ps. Its detailed routing had not finished when these figures
+were written down, so the lane is not signed off.
+
+``injector``, ``history``, both multipliers, ``div``, ``log2``,
+``features_flux``, ``ensemble`` and ``scorer_small`` were not laid out. The
+units of ``hbd_moments`` and ``hbd_features`` that are laid out do not cover
+their glue logic.
 
 The gate-level runs are the steps of ``make gates`` on the small build at
 wip/gate 3545371, whose netlist has 259,595 standard cells. The reset check
@@ -300,6 +336,27 @@ macro memory without its writes in the Verilator netlist. The run took
 flattening 2, the Verilator build 54 (``verilator_bin`` keeps about 8 GB
 while its C++ compiles) and ``main`` 4.
 
-The ASAP7 fast-corner library has timing arcs on its XOR, XNOR and half-adder
-cells that the slow-corner library lacks, and OpenSTA warns (STA-1111) for
-each. How the BC figures treat those arcs was not checked.
+Fast-corner arcs
+----------------
+
+The platform's fast-corner SIMPLE library (the file named ``211120`` is a
+link to a ``250407`` release) gives ``XOR2`` and ``XNOR2`` (``xp5``, ``x1``,
+``x2``) and ``HAxp5`` one extra arc per input to ``Y`` (or ``SN``). It is an
+unconditional non-unate arc, next to the two conditional unate arcs that
+the slow-corner library has as well, and each of its tables is a copy of a
+table of one of the conditional arcs. OpenSTA links the netlist to the slow-corner
+cells, which are read first, and maps each of their arcs to the same arc of
+the fast-corner cell, so at BC the two conditional arcs are timed with
+fast-corner tables and the extra arc is dropped. STA-1111 names exactly
+these 14 arcs, each twice. In a one-cell check, ``report_edges`` shows two
+edges from ``XOR2x1`` pin ``A`` at BC, and three when the fast-corner
+library is read alone.
+
+We measured the effect by hand on the tree lane's global-routing database
+(placement-estimated parasitics), with the 1,970 worst BC paths of each
+kind. The lane has 911 of these cells, and 194 of the hold paths pass
+through one. Timing with the fast-corner library alone lowered the hold
+slack at 62 endpoints by at most 5.5 ps and the setup slack at 194 endpoints
+by at most 11.3 ps, and left both worst slacks unchanged. The smallest hold
+slack of a path through these cells was 30 ps. The BC figures are therefore
+slightly optimistic where such a cell is on a short path.

@@ -43,9 +43,14 @@ pnr_top_features_adder := hbd_features_adder
 pnr_par_features_adder := W 88 LAT 3
 pnr_top_features_flux  := hbd_features_flux
 pnr_par_features_flux  := $(PNR_DEFAULT) AGE_W 79 T_TOK 1 T_HIST 3 T_MIN 10 T_LOG 1 T_LADD 7 T_OUT 78 ADD_LAT 3
-# The 2,048-word leaf macro is 167 um tall, taller than the square core that
-# the shared utilization gives, so the lane gets a larger core.
-pnr_opt_tree_lane      := CORE_UTILIZATION=25
+# The macro placer left the lane's left-edge M4 macro pins 4 um from the next
+# macro with no rows between, and global routing never converged, so the
+# macros are placed by hand with a row channel in front of every pin edge. The
+# fixed die is under half the area of a 250 um die, on which the detailed
+# router ran out of memory, and still holds the 167 um leaf macro and the
+# 5,004 ports.
+pnr_opt_tree_lane      := CORE_UTILIZATION= DIE_AREA="0 0 161.28 181.44" CORE_AREA="1.08 1.08 160.2 180.36" \
+                          MACRO_PLACEMENT_TCL=$(abspath syn/tree_lane_macros.tcl)
 pnr_top_scorer_small   := hbd_scorer
 pnr_par_scorer_small   := $(PNR_SMALL)
 $(foreach unit,ingress recorder trigger injector regs model_store moments_beat tree_lane ensemble,\

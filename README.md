@@ -210,9 +210,11 @@ violation and a TNS of 0 at both corners. Slack is in ps.
 | model_store | default build | a9653eb, before the registered load start | 12,165 | 0 | 288 | 83 | 748 | 35 |
 | regs | default build | a9653eb, before the count-edge registers | 12,379 | 0 | 829 | 82 | 1,061 | 35 |
 
-Not laid out yet: `tree_lane`, whose run was stopped in global routing
-while the router was still removing overflow after about 90 minutes, and
-`injector`, `history`, `mul_34x52`, `mul_43x43`, `div`, `log2`,
+Not signed off yet: `tree_lane`, whose macros are now placed by hand
+(physical implementation notes, Floorplan settings). Its run by
+`make pnr-tree_lane` routed globally without overflow (WC setup +1,046 ps
+and hold +2.5 ps after global routing), and its detailed routing had not
+finished when this table was written. Not laid out: `injector`, `history`, `mul_34x52`, `mul_43x43`, `div`, `log2`,
 `features_flux`, `ensemble` and `scorer_small`, which did not start. The
 glue logic of `hbd_moments` and `hbd_features` is laid out in no unit.
 
@@ -240,14 +242,17 @@ found by a test, a probe or by reasoning.
   is a function of the integer N_A and a quantile taken between repeated
   training values can land on it.
 - Timing closure with layout is incomplete. `make pnr` has laid out and
-  signed off 13 units, but the tree lane (congested in global routing), the
+  signed off 13 units, but the tree lane (detailed routing not finished), the
   scorer, the divider, the multipliers, log2, the history, the feature
   engine's flux unit, the ensemble and the injector have not been laid out
   (see Layout), and the ingress, model store and register rows predate small
   register changes. The recorder's BC hold slack is only 1.5 ps (the removal
-  check from `rst_n` to `rec_ring_wr[7]`). The ASAP7 fast-corner library has
-  XOR, XNOR and half-adder arcs that the slow-corner library lacks (OpenSTA
-  STA-1111), and how the BC figures treat them was not checked.
+  check from `rst_n` to `rec_ring_wr[7]`). OpenSTA drops the extra
+  non-unate arc that the ASAP7 fast-corner library gives its XOR, XNOR and
+  half-adder cells (STA-1111) and times their conditional arcs only. On the
+  tree lane this made BC hold slack up to 5.5 ps optimistic at some
+  endpoints, with the worst slack unchanged (physical implementation notes,
+  Fast-corner arcs).
 - The gate-level Verilator run of `make gates` is two-state and zero-delay
   and has no bound checkers, and X is checked only in the Icarus reset run.
   The run takes about 80 minutes on the shared machine, most of it the
