@@ -43,12 +43,11 @@ gets a larger core, and the tree lane has its macros placed by hand
 
 Every pin of the ASAP7 fakeram and fakeregfile macros is on M4 at the
 macro's left edge (210 pins on the 33.6 um edge of ``fakeregfile_128x64``),
-and the macros block M1 to M4. The lane has 19 of them, and nothing else
-in the block has as many in one unit:
+and the macros block M1 to M4. The lane has 19 of them:
 
 - At a 25 % utilization and the shared 2 um halo, the macro placer stacked
   the 15 register files in columns 4 um apart, and 12 of the 19 macros had
-  their pin edge 4 um from the back of another macro. The 2 um row cut
+  their pin edge about 4 um from the back of another macro. The 2 um row cut
   around every macro leaves no rows in such a gap, so all escape routes and
   the 1,362 tie cells of the constant write-mask and data bits had to leave
   through it. The earlier run with these settings spent about 90 minutes
