@@ -214,8 +214,9 @@ Not signed off yet: `tree_lane`, whose macros are now placed by hand
 (physical implementation notes, Floorplan settings). Its run by
 `make pnr-tree_lane` routed globally without overflow (WC setup +1,046 ps
 and hold +2.5 ps after global routing), and its detailed routing had not
-finished when this table was written. Not laid out: `injector`, `history`, `mul_34x52`, `mul_43x43`, `div`, `log2`,
-`features_flux`, `ensemble` and `scorer_small`, which did not start. The
+finished when this table was written. Not laid out: `injector`,
+`history`, `mul_34x52`, `mul_43x43`, `div`, `log2`, `features_flux`,
+`ensemble` and `scorer_small`, which did not start. The
 glue logic of `hbd_moments` and `hbd_features` is laid out in no unit.
 
 `make gates` synthesizes the small build (259,595 cells) and starts the
@@ -242,17 +243,17 @@ found by a test, a probe or by reasoning.
   is a function of the integer N_A and a quantile taken between repeated
   training values can land on it.
 - Timing closure with layout is incomplete. `make pnr` has laid out and
-  signed off 13 units, but the tree lane (detailed routing not finished), the
-  scorer, the divider, the multipliers, log2, the history, the feature
+  signed off 13 units. The tree lane is not signed off because its detailed
+  routing had not finished, and the scorer, the divider, the multipliers, log2, the history, the feature
   engine's flux unit, the ensemble and the injector have not been laid out
   (see Layout), and the ingress, model store and register rows predate small
   register changes. The recorder's BC hold slack is only 1.5 ps (the removal
   check from `rst_n` to `rec_ring_wr[7]`). OpenSTA drops the extra
   non-unate arc that the ASAP7 fast-corner library gives its XOR, XNOR and
   half-adder cells (STA-1111) and times their conditional arcs only. On the
-  tree lane this made BC hold slack up to 5.5 ps optimistic at some
-  endpoints, with the worst slack unchanged (physical implementation notes,
-  Fast-corner arcs).
+  tree lane, timing with the fast-corner library alone gave up to 5.5 ps
+  less BC hold slack at some endpoints and the same worst slack (physical
+  implementation notes, Fast-corner arcs).
 - The gate-level Verilator run of `make gates` is two-state and zero-delay
   and has no bound checkers, and X is checked only in the Icarus reset run.
   The run takes about 80 minutes on the shared machine, most of it the
