@@ -48,6 +48,9 @@ pnr_par_features_flux  := $(PNR_DEFAULT) AGE_W 79 T_TOK 1 T_HIST 3 T_MIN 10 T_LO
 pnr_opt_tree_lane      := CORE_UTILIZATION=25
 pnr_top_scorer_small   := hbd_scorer
 pnr_par_scorer_small   := $(PNR_SMALL)
+# The lanes' register-file macros have every pin on one side edge, so a wide
+# side halo keeps a row channel in front of each pin edge for escape routes.
+pnr_opt_scorer_small   := CORE_UTILIZATION=30 MACRO_PLACE_HALO="10 2"
 $(foreach unit,ingress recorder trigger injector regs model_store moments_beat tree_lane ensemble,\
   $(eval pnr_top_$(unit) := hbd_$(unit))$(eval pnr_par_$(unit) := $(PNR_DEFAULT)))
 
