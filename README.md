@@ -169,19 +169,16 @@ run were run again at the integrated state.
 | hbd_regs | 11,625 | 2,105 | 0 | 971 |
 | hbd_crc32 | 1,461 | 32 | 0 | 1,499 |
 
-`make synth` on the full default build: 513,166 cells, 67,917 flops and 341
-macros with the flow's stock memory limit, worst slack +567 ps (TNS 0), on
-the path from `apb_paddr[11]` to a counter register of `hbd_regs`. The run
-was made at main a9653eb, with the feature formats, the register split and
-the pipelined scrubber merged, and before the registered load start, the
-accepted-injection drop, the count-edge registers and the registered frame
-number were added. Those changes add registers on paths that met timing.
-`hbd_model_store` was run again after its change (table above), and
-`hbd_ingress` and the register file were not.
+`make synth` on the full default build at the current RTL: 518,470 cells,
+68,843 flops and 341 macros with the flow's stock memory limit, worst setup
+slack +459 ps (TNS 0), on the path from `apb_paddr[5]` to a counter register
+of `hbd_regs`. It took about 90 minutes on the loaded shared machine.
 
-The `hbd_tree_lane`, `hbd_scorer` and `hbd_model_store` rows and the full
-build predate the maintenance queue (skid buffer, per-lane request copies and
-the two-stage read response), which has not been synthesized yet.
+The unit rows above were run before the maintenance queue (skid buffer,
+per-lane request copies and the two-stage read response), the registered
+issue flags and the held header check, which change `hbd_scorer`,
+`hbd_tree_lane` and `hbd_model_store`. Those units were synthesized again
+only inside the full build.
 
 These figures are before placement, buffering and clock-tree synthesis.
 
@@ -263,8 +260,8 @@ found by a test, a probe or by reasoning.
   The run takes about 80 minutes on the shared machine, most of it the
   Verilator build of the flat netlist, which holds about 8.6 GB.
 - The full design is synthesized and timed only before placement (`make
-  synth`), and its last run predates the latest small register changes
-  (see Synthesis). Keeping the lane hierarchy raised the full design from
+  synth`), and the unit rows of the synthesis table predate the maintenance
+  queue (see Synthesis). Keeping the lane hierarchy raised the full design from
   470,416 cells (an earlier diagnostic run) to over 500,000, and the cause
   was not analysed.
 - Verilator puts no coverage point on continuous assignments, so `assign`
