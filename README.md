@@ -127,7 +127,7 @@ development machine.
 | features correctly rounded against double precision | 99.9997 % of 371,460, worst 0.50004 LSB (one DLOGMIN value next to a tie) | at least 99.9 %, none over 1 LSB | `make accuracy` |
 | decisions in the CI sets | accuracy 100 % of 1,280 (default and small), stress 99.92 % of 1,280 (one disagreement each) | at least 99.9 % | `make test` (top_default, top_small) |
 | two 4096 x 4096 frames | 128 of 128 decisions agree, every record and trigger equal to the model | | `dv/tb/run.sh default full4k` |
-| small-build netlist (259,595 cells) | control outputs known 64 cycles after reset from X, `apb_prdata` known in 24 reads, `main` 2,105 passed, 0 failed | the RTL's result | `make gates` |
+| small-build netlist (259,595 cells, at 3545371, before the maintenance queue) | control outputs known 64 cycles after reset from X, `apb_prdata` known in 24 reads, `main` 2,105 passed, 0 failed | the RTL's result | `make gates` |
 | log2 unit error | at most 0.293 x 2^-32 over 718,545 inputs | below 2^-32 | `make test` (log2) |
 | log2 features exact in the feature unit test | 100 % (default, small, large) | at least 99.9 % | `make test` (features) |
 | scores equal to onnxruntime on the block's features | every valid record | | `make test` (top_*: onnx) |
@@ -220,7 +220,8 @@ finished when this table was written. Not laid out: `injector`,
 `ensemble` and `scorer_small`, which did not start. The
 glue logic of `hbd_moments` and `hbd_features` is laid out in no unit.
 
-`make gates` synthesizes the small build (259,595 cells) and starts the
+`make gates` synthesizes the small build (259,595 cells at 3545371, before
+the maintenance queue, which was not run through it again) and starts the
 netlist from X in Icarus with the ASAP7 cell models. Every control output
 (`trigger_o`, `irq_o` and every valid, ready and response output) is known
 for 64 cycles after reset, and `apb_prdata` is known and as expected in 24
