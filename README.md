@@ -259,7 +259,10 @@ found by a test, a probe or by reasoning.
 - The gate-level Verilator run of `make gates` is two-state and zero-delay
   and has no bound checkers, and X is checked only in the Icarus reset run.
   The run takes about 80 minutes on the shared machine, most of it the
-  Verilator build of the flat netlist, which holds about 8.6 GB.
+  Verilator build of the flat netlist, which holds about 8.6 GB. It was not
+  run again after the maintenance queue, the registered issue flags and the
+  held header check, because the layouts running at the time left no room
+  for that build.
 - The full design is synthesized and timed only before placement (`make
   synth`), and the unit rows of the synthesis table predate the maintenance
   queue (see Synthesis). Keeping the lane hierarchy raised the full design from
