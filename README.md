@@ -208,7 +208,8 @@ violation and a TNS of 0 at both corners. Slack is in ps.
 | moments_mul | 18x25 | current | 2,992 | 0 | 740 | 62 | 1,393 | 30 |
 | moments_acc | W 52, IN_W 43 | current | 2,620 | 0 | 219 | 104 | 703 | 52 |
 | features_adder | W 88 | current | 1,621 | 0 | 1,656 | 60 | 1,809 | 28 |
-| model_store | default build | a9653eb, before the registered load start | 12,165 | 0 | 288 | 83 | 748 | 35 |
+| model_store | default build | 4bf1306, with the maintenance queue and before the held header check and the scrub count at the memory write | 13,241 | 0 | 637 | 88 | 898 | 39 |
+| injector | default build | current | 7,056 | 0 | 664 | 86 | 914 | 39 |
 | regs | default build | a9653eb, before the count-edge registers | 12,379 | 0 | 829 | 82 | 1,061 | 35 |
 
 Not signed off yet: `tree_lane`, whose macros are now placed by hand
