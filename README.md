@@ -210,6 +210,7 @@ violation and a TNS of 0 at both corners. Slack is in ps.
 | features_adder | W 88 | current | 1,621 | 0 | 1,656 | 60 | 1,809 | 28 |
 | model_store | default build | 4bf1306, with the maintenance queue and before the held header check and the scrub count at the memory write | 13,241 | 0 | 637 | 88 | 898 | 39 |
 | injector | default build | current | 7,056 | 0 | 664 | 86 | 914 | 39 |
+| mul_43x43 | A_W 43, B_W 43 | current | 11,984 | 0 | 1,262 | 64 | 1,796 | 30 |
 | regs | default build | a9653eb, before the count-edge registers | 12,379 | 0 | 829 | 82 | 1,061 | 35 |
 
 Not signed off yet: `tree_lane`, whose macros are now placed by hand
