@@ -278,13 +278,33 @@ table, and a unit whose RTL changed later is reported at that state.
      - 0
      - 0
    * - ``model_store``
-     - main a9653eb
-     - 12,165
+     - main 4bf1306
+     - 13,241
      - 0
-     - 288
-     - 83
-     - 748
-     - 35
+     - 637
+     - 88
+     - 898
+     - 39
+     - 0
+     - 0
+   * - ``injector``
+     - main afbe1b6
+     - 7,056
+     - 0
+     - 664
+     - 86
+     - 914
+     - 39
+     - 0
+     - 0
+   * - ``mul_43x43``
+     - main afbe1b6
+     - 11,984
+     - 0
+     - 1,262
+     - 64
+     - 1,796
+     - 30
      - 0
      - 0
    * - ``regs``
@@ -303,9 +323,10 @@ from ``rst_n`` to an asynchronous set or reset pin. In ``moments_acc`` it is
 the combinational path from the ``f4_col`` inputs to the ``f4_sum`` outputs,
 which carries both port delays because the unit is laid out alone.
 
-The ``model_store`` row is the state before the load start was registered
-ahead of the scrubber, and the ``regs`` row the state before the count-edge
-registers. Its worst WC setup path is the recovery check from
+The ``model_store`` row has the maintenance queue and the registered load
+start, and predates the held header check and the scrubber's correction
+count at the memory write. The ``regs`` row is the state before the
+count-edge registers, and its worst WC setup path is the recovery check from
 ``rst_n`` to an asynchronous set pin of the loader's CRC register.
 
 ``tree_lane`` has no row yet. The run with the earlier floorplan was
