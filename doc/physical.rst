@@ -326,8 +326,7 @@ which carries both port delays because the unit is laid out alone.
 The ``model_store`` row has the maintenance queue and the registered load
 start, and predates the held header check and the scrubber's correction
 count at the memory write. The ``regs`` row is the state before the
-count-edge registers, and its worst WC setup path is the recovery check from
-``rst_n`` to an asynchronous set pin of the loader's CRC register.
+count-edge registers.
 
 ``tree_lane`` has no row yet. The run with the earlier floorplan was
 stopped in global routing (see Floorplan settings). The run with the hand
