@@ -213,14 +213,25 @@ violation and a TNS of 0 at both corners. Slack is in ps.
 | mul_43x43 | A_W 43, B_W 43 | current | 11,984 | 0 | 1,262 | 64 | 1,796 | 30 |
 | regs | default build | a9653eb, before the count-edge registers | 12,379 | 0 | 829 | 82 | 1,061 | 35 |
 
-Not signed off yet: `tree_lane`, whose macros are now placed by hand
-(physical implementation notes, Floorplan settings). Its run by
-`make pnr-tree_lane` routed globally without overflow (WC setup +1,046 ps
-and hold +2.5 ps after global routing), and its detailed routing had not
-finished when this table was written. Not laid out: `injector`,
-`history`, `mul_34x52`, `mul_43x43`, `div`, `log2`, `features_flux`,
-`ensemble` and `scorer_small`, which did not start. The
-glue logic of `hbd_moments` and `hbd_features` is laid out in no unit.
+Not signed off yet:
+
+- `tree_lane`, at afbe1b6 (before the per-lane maintenance copies), whose
+  macros are now placed by hand (physical implementation notes, Floorplan
+  settings). It routed globally without overflow (WC setup +1,046 ps and
+  hold +2.5 ps after global routing), and its detailed routing had not
+  finished when this table was written.
+- `scorer_small`, at 4bf1306 (the current scorer and lanes). It routed
+  globally without overflow (93,829 nets, WC setup +832 ps and no hold
+  violation after global routing). Its detailed routing was stopped at its
+  start, because the lane's detailed routing held 11 GB of the machine's
+  24 GB.
+- `ensemble` and `log2`, stopped in their first detailed-routing pass to
+  make room in memory for the CI run and the lane, and `mul_34x52`, whose
+  detailed routing had not finished when this table was written.
+- `regs` and `ingress` were not laid out again at the current RTL, and
+  `div`, `history` and `features_flux` were not started.
+
+The glue logic of `hbd_moments` and `hbd_features` is laid out in no unit.
 
 `make gates` synthesizes the small build (259,595 cells at 3545371, before
 the maintenance queue, which was not run through it again) and starts the
@@ -246,11 +257,10 @@ found by a test, a probe or by reasoning.
   of them the threshold sits exactly on a test tile's value, because LOGFLUX_A
   is a function of the integer N_A and a quantile taken between repeated
   training values can land on it.
-- Timing closure with layout is incomplete. `make pnr` has laid out and
-  signed off 13 units. The tree lane is not signed off because its detailed
-  routing had not finished, and the scorer, the divider, the multipliers, log2, the history, the feature
-  engine's flux unit, the ensemble and the injector have not been laid out
-  (see Layout), and the ingress, model store and register rows predate small
+- Timing closure with layout is incomplete. `make pnr` has signed off 16
+  units, but not the tree lane, the small-build scorer, the ensemble, log2,
+  the 34 x 52 multiplier, the divider, the history and the feature engine's
+  flux unit (see Layout), and the ingress and register rows predate small
   register changes. The recorder's BC hold slack is only 1.5 ps (the removal
   check from `rst_n` to `rec_ring_wr[7]`). OpenSTA drops the extra
   non-unate arc that the ASAP7 fast-corner library gives its XOR, XNOR and
