@@ -257,7 +257,7 @@ found by a test, a probe or by reasoning.
   of them the threshold sits exactly on a test tile's value, because LOGFLUX_A
   is a function of the integer N_A and a quantile taken between repeated
   training values can land on it.
-- Timing closure with layout is incomplete. `make pnr` has signed off 16
+- Timing closure with layout is incomplete. `make pnr` has signed off 15
   units, but not the tree lane, the small-build scorer, the ensemble, log2,
   the 34 x 52 multiplier, the divider, the history and the feature engine's
   flux unit (see Layout), and the ingress and register rows predate small
