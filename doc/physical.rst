@@ -333,13 +333,29 @@ stopped in global routing (see Floorplan settings). The run with the hand
 placement, started from scratch by ``make pnr-tree_lane`` at main afbe1b6,
 finished global routing with no overflow on any layer, and the flow's
 metrics after global routing gave a WC setup slack of 1,046 ps and a hold
-slack of 2.5 ps. Its detailed routing had not finished when these figures
-were written down, so the lane is not signed off.
+slack of 2.5 ps. Its first detailed-routing pass ended with 4,019
+violations at about 10 GB. The flow process ended with its helper session
+in the second pass, and the same target was started again on the same
+work area, so the flow took up again at detailed routing from the global
+routing database. That run had not finished when these notes were
+written, so the lane is not signed off. It predates the per-lane
+maintenance copies.
 
-``injector``, ``history``, both multipliers, ``div``, ``log2``,
-``features_flux``, ``ensemble`` and ``scorer_small`` were not laid out. The
-units of ``hbd_moments`` and ``hbd_features`` that are laid out do not cover
-their glue logic.
+``scorer_small`` was run at main 4bf1306, which has the current scorer and
+lanes, with ``MACRO_PLACE_HALO`` widened at the lanes' pin edges. Global
+routing finished with no overflow on any layer (93,829 nets), with a WC
+setup slack of 832 ps and no hold violation after it. Detailed routing was
+stopped as it began, because the lane's detailed routing held 11 GB of the
+machine's 24 GB and both would not fit.
+
+``ensemble`` (30,267 cells) was stopped 60 % into its first detailed-routing
+pass after about 75 minutes at 8 GB, and ``log2`` early in its first pass at
+5 GB, both to make room in memory. The ``regs`` run at the current RTL was
+stopped in detailed routing for the same reason, and ``ingress`` was not run
+again. ``mul_34x52`` was in detailed routing when these notes were written.
+``history``, ``div`` and ``features_flux`` were not started. The units of
+``hbd_moments`` and ``hbd_features`` that are laid out do not cover their
+glue logic.
 
 The gate-level runs are the steps of ``make gates`` on the small build at
 wip/gate 3545371, whose netlist has 259,595 standard cells. The reset check
