@@ -334,10 +334,9 @@ placement, started from scratch by ``make pnr-tree_lane`` at main afbe1b6,
 finished global routing with no overflow on any layer, and the flow's
 metrics after global routing gave a WC setup slack of 1,046 ps and a hold
 slack of 2.5 ps. Its first detailed-routing pass ended with 4,019
-violations at about 10 GB. The flow process ended with its helper session
-in the second pass, and the same target was started again on the same
-work area, so the flow took up again at detailed routing from the global
-routing database. That run had not finished when these notes were
+violations at about 10 GB. The flow process stopped in the second pass,
+and the same target was started again on the same work area, so the flow
+took up again at detailed routing from the global routing database. That run had not finished when these notes were
 written, so the lane is not signed off. It predates the per-lane
 maintenance copies.
 
