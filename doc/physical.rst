@@ -336,7 +336,10 @@ metrics after global routing gave a WC setup slack of 1,046 ps and a hold
 slack of 2.5 ps. Its first detailed-routing pass ended with 4,019
 violations at about 10 GB. The flow process stopped in the second pass,
 and the same target was started again on the same work area, so the flow
-took up again at detailed routing from the global routing database. That run had not finished when these notes were
+took up again at detailed routing from the global routing database. Only
+comments of the placement script had changed after the run read it, and the
+work area's files were given new times so that make would not start over at
+the floorplan. That run had not finished when these notes were
 written, so the lane is not signed off. It predates the per-lane
 maintenance copies.
 
