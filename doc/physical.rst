@@ -307,6 +307,16 @@ table, and a unit whose RTL changed later is reported at that state.
      - 30
      - 0
      - 0
+   * - ``mul_34x52``
+     - main afbe1b6
+     - 11,731
+     - 0
+     - 1,164
+     - 55
+     - 1,793
+     - 25
+     - 0
+     - 0
    * - ``regs``
      - main a9653eb
      - 12,379
@@ -354,8 +364,7 @@ machine's 24 GB and both would not fit.
 pass after about 75 minutes at 8 GB, and ``log2`` early in its first pass at
 5 GB, both to make room in memory. The ``regs`` run at the current RTL was
 stopped in detailed routing for the same reason, and ``ingress`` was not run
-again. ``mul_34x52`` was in detailed routing when these notes were written.
-``history``, ``div`` and ``features_flux`` were not started. The units of
+again. ``history``, ``div`` and ``features_flux`` were not started. The units of
 ``hbd_moments`` and ``hbd_features`` that are laid out do not cover their
 glue logic.
 

@@ -211,6 +211,7 @@ violation and a TNS of 0 at both corners. Slack is in ps.
 | model_store | default build | 4bf1306, with the maintenance queue and before the held header check and the scrub count at the memory write | 13,241 | 0 | 637 | 88 | 898 | 39 |
 | injector | default build | current | 7,056 | 0 | 664 | 86 | 914 | 39 |
 | mul_43x43 | A_W 43, B_W 43 | current | 11,984 | 0 | 1,262 | 64 | 1,796 | 30 |
+| mul_34x52 | A_W 34, B_W 52 | current | 11,731 | 0 | 1,164 | 55 | 1,793 | 25 |
 | regs | default build | a9653eb, before the count-edge registers | 12,379 | 0 | 829 | 82 | 1,061 | 35 |
 
 Not signed off yet:
@@ -226,8 +227,7 @@ Not signed off yet:
   start, because the lane's detailed routing held 11 GB of the machine's
   24 GB.
 - `ensemble` and `log2`, stopped in their first detailed-routing pass to
-  make room in memory for the CI run and the lane, and `mul_34x52`, whose
-  detailed routing had not finished when this table was written.
+  make room in memory for the CI run and the lane.
 - `regs` and `ingress` were not laid out again at the current RTL, and
   `div`, `history` and `features_flux` were not started.
 
@@ -257,9 +257,9 @@ found by a test, a probe or by reasoning.
   of them the threshold sits exactly on a test tile's value, because LOGFLUX_A
   is a function of the integer N_A and a quantile taken between repeated
   training values can land on it.
-- Timing closure with layout is incomplete. `make pnr` has signed off 15
+- Timing closure with layout is incomplete. `make pnr` has signed off 16
   units, but not the tree lane, the small-build scorer, the ensemble, log2,
-  the 34 x 52 multiplier, the divider, the history and the feature engine's
+  the divider, the history and the feature engine's
   flux unit (see Layout), and the ingress and register rows predate small
   register changes. The recorder's BC hold slack is only 1.5 ps (the removal
   check from `rst_n` to `rec_ring_wr[7]`). OpenSTA drops the extra
