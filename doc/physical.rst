@@ -349,8 +349,9 @@ and the same target was started again on the same work area, so the flow
 took up again at detailed routing from the global routing database. Only
 comments of the placement script had changed after the run read it, and the
 work area's files were given new times so that make would not start over at
-the floorplan. That run had not finished when these notes were
-written, so the lane is not signed off. It predates the per-lane
+the floorplan. Its second pass ended with 362 violations, and its third
+pass was running when these notes were written, so the lane is not signed
+off. It predates the per-lane
 maintenance copies.
 
 ``scorer_small`` was run at main 4bf1306, which has the current scorer and

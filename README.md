@@ -219,7 +219,8 @@ Not signed off yet:
 - `tree_lane`, at afbe1b6 (before the per-lane maintenance copies), whose
   macros are now placed by hand (physical implementation notes, Floorplan
   settings). It routed globally without overflow (WC setup +1,046 ps and
-  hold +2.5 ps after global routing), and its detailed routing had not
+  hold +2.5 ps after global routing). Its detailed routing was down from
+  4,019 violations after the first pass to 362 after the second, and had not
   finished when this table was written.
 - `scorer_small`, at 4bf1306 (the current scorer and lanes). It routed
   globally without overflow (93,829 nets, WC setup +832 ps and no hold
