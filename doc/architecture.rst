@@ -66,12 +66,13 @@ slot-result stream, each private to one pair of units, are laid out in
 Token streams
 -------------
 
-After the ingress every unit passes in-order token streams with a 2-bit kind:
-``TOK_SOF`` carries the frame context, ``TOK_TILE`` one tile, ``TOK_EOF`` the
-frame end. A frame in a stream is one SOF token, its tile tokens in index
-order and one EOF token, and frames never interleave. The EOF payload holds
-``EOF_ACCEPTED``, ``EOF_BANK``, ``EOF_BANK_VALID`` and ``EOF_INJECTED``, so the
-units after the lanes can release the bank without keeping the context.
+After the ingress every unit passes in-order token streams with a 2-bit kind.
+A ``TOK_SOF`` token carries the frame context, a ``TOK_TILE`` token one tile
+and a ``TOK_EOF`` token the frame end. A frame in a stream is one SOF token,
+its tile tokens in index order and one EOF token, and frames never interleave.
+The EOF payload holds ``EOF_ACCEPTED``, ``EOF_BANK``, ``EOF_BANK_VALID`` and
+``EOF_INJECTED``, so the units after the lanes can release the bank without
+keeping the context.
 
 The frame context (``CTX_*`` fields) holds the frame number, the timestamp,
 the model ID, the base scores, the class count and the bank latched at the
@@ -129,19 +130,19 @@ one-cycle request, never both in one cycle. In the cycle of the request
 swap and latches the frame's bank. One cycle later the model store presents
 ``ms_sof_*`` (bank, bank valid, model ID, base scores, class count). Two
 cycles after the request ``hbd_regs`` presents ``reg_ctx_valid`` and
-``reg_ctx``: the frame number, the timestamp, the model fields and the
-configuration snapshot, with the three flags zero. The live ``cfg_*`` values
-for the ingress are stable from then until the next request. The requester
-ORs in its flags and forwards the context.
+``reg_ctx``, which holds the frame number, the timestamp, the model fields and
+the configuration snapshot, with the three flags zero. The live ``cfg_*``
+values for the ingress are stable from then until the next request. The
+requester ORs in its flags and forwards the context.
 
 The ingress registers the port beat at the edge that transfers it and raises
 ``ing_sof_req`` in the next cycle. ``hbd_regs`` sets its apply and swap pending
 bits and raises its one-cycle command pulses (``reg_load_cmd``,
 ``reg_inj_cmd``) in the cycle after the APB access edge as well. A write and a
-``tuser`` beat at the same edge therefore meet in the same cycle, which gives
-the outcomes in the interface specification: the apply and the swap are
-taken, the load is targeted after the swap and the frame is dropped for
-injection.
+``tuser`` beat at the same edge therefore meet in the same cycle. This gives
+the outcomes that the interface specification states for them. The apply and
+the swap are taken, the load is targeted after the swap, and the frame is
+dropped for injection.
 
 Bank counts
 -----------
@@ -197,10 +198,10 @@ chain, never an array), and group d's register feeds the feature select of
 every lane.
 
 The model store reaches the lane memories through one maintenance port
-(``mnt_req_*``): a write stores four code words into the four lanes of one
-group at one level and address (the loader writes a beat this way, and the
-scrubber uses a one-lane mask), and a read returns one lane's raw code word
-on ``mnt_rsp_*``. A request is taken in a cycle in which valid and ready are
+(``mnt_req_*``). A write stores four code words into the four lanes of one
+group at one level and address. The loader writes a beat this way, and the
+scrubber uses a one-lane mask. A read returns one lane's raw code word on
+``mnt_rsp_*``. A request is taken in a cycle in which valid and ready are
 both high, and a request that was not taken may change or be withdrawn in
 the next cycle. The loader holds its own request until it is taken. A scrub
 request can be replaced by a loader request or withdrawn when its bank
@@ -235,18 +236,18 @@ in the loading bank, but always before the loader's first write, because the
 loader's writes queue behind it. The loader then writes the word again, so
 the loaded image is never changed by it.
 
-The scrubber is pipelined so that it can read one word every
-``SCRUB_INT`` cycles, even at an interval of 1. Up to eight words sit between
-their read and their check or rewrite, in two small queues, and a waiting
-rewrite goes ahead of the next read. Every open word of a bank is dropped
-once the bank stops being scrubbed. The scrubber keeps a rewrite flag and
-the bank of each request in the scorer's queue, and it counts a correction
-when ``mnt_req_done`` shows that its rewrite was made, and only if the bank
-is still scrubbed and did not start loading in that cycle. The load start is known only late in its cycle,
+The scrubber is pipelined so that it can read one word every ``SCRUB_INT``
+cycles, even at an interval of 1. Up to eight words sit between their read and
+their check or rewrite, in two small queues, and a waiting rewrite goes ahead
+of the next read. Every open word of a bank is dropped once the bank stops
+being scrubbed. The scrubber keeps a rewrite flag and the bank of each request
+in the scorer's queue, and it counts a correction when ``mnt_req_done`` shows
+that its rewrite was made, and only if the bank is still scrubbed and did not
+start loading in that cycle. The load start is known only late in its cycle,
 behind the start-of-frame swap, so it reaches the scrubber registered. The
-scrubber therefore makes no request in a cycle with a load command, and a
-find in a bank that starts loading in that cycle is not reported. This keeps
-the ingress, model store, scrubber and scorer out of one combinational path.
+scrubber therefore makes no request in a cycle with a load command, and a find
+in a bank that starts loading in that cycle is not reported. This keeps the
+ingress, model store, scrubber and scorer out of one combinational path.
 
 .. list-table::
    :header-rows: 1
@@ -264,13 +265,17 @@ the ingress, model store, scrubber and scorer out of one combinational path.
      - 16
      - one fakeram7 2048x39
    * - history
-     - 576 entries, split by field
-     - several
-     - fakeregfile 128x64 tiles
+     - 576 x 177, one single-port memory
+     - 1
+     - fifteen fakeregfile 128x64
+   * - feature queue
+     - 10 x 808, the two oldest entries in flops
+     - 1
+     - eighteen fakeregfile 32x46 for the other 8
    * - record buffer
      - two 54 x 128 halves (9 records of 12 stored beats, even and odd beats apart)
      - 2
-     - fakeregfile 128x64 tiles
+     - two fakeregfile 64x64 per half
    * - band accumulators
      - 8 x about 600 bits
      - 1
@@ -281,9 +286,11 @@ even and odd beats lets a record enter the buffer in six cycles, so a frame
 result that follows a tile result in the next cycle never waits.
 
 The RAM wrappers pick each array's shape by the smallest footprint including
-the placement halo, which puts the middle node levels on tiles of the 128x64
-register file rather than on one 2048x39 SRAM each. That is about 2.4 times
-less area per lane at the cost of about 300 macros in the default build.
+the placement halo, and they map every array of 32 or 64 words of the lanes
+to a macro as well. This puts the middle node levels on tiles of the 128x64
+register file rather than on one 2048x39 SRAM each, which takes about 2.4
+times less area for those levels. Each lane then holds 19 macros, and
+``make synth`` counts 341 in the default build.
 
 Feature engine
 --------------

@@ -8,6 +8,11 @@ covers it. Rows 12 to 16 came from a second reading of the requirements and
 the plan. A finding whose covering test has not landed, or still fails, is
 listed under Known issues in the README.
 
+Top-level tests carry the names that ``dv/tb/run.sh --list`` prints and run
+in ``make test`` (``top_small`` and ``top_default``). A unit test is named by
+its ``make test-<unit>`` target, and ``make formal`` runs the proofs under
+``formal/``.
+
 .. list-table::
    :header-rows: 1
 
@@ -20,7 +25,7 @@ listed under Known issues in the README.
      - A tile empty in frame f and bright in f+1 sends 0/0 to the divider for the centroid shift and log2 of 0 for the flux change. A quiet tile with no bright pixel takes log2 of the bright set's M00 = 0.
      - high
      - A feature whose operand set is empty (current set, bright set, history entry) takes its default and flag with no division or log2 issued. History entries carry an empty bit and the minimum leaves them out.
-     - Top-level test ``review_empty`` (a tile empty then bright, quiet frames with no bright pixel). Feature unit test (empty sets, empty history entry). Checker assertions on the divider and log2 inputs.
+     - Top-level test ``review_empty`` (a tile empty then bright, quiet frames with no bright pixel). Unit test ``features`` (empty sets, empty history entry). Checker assertions on the divider and log2 inputs.
    * - 2
      - A triggering pixel frame is still being scored when injection begins, and gating the pin by mode would cut its pulse. Clearing persistence only at exit lets late injected hits count with the next real hit at k = n = 2. With short blanking injection would never find the pixel path idle.
      - high
@@ -30,17 +35,17 @@ listed under Known issues in the README.
      - A load command and a tuser beat arrive together with bank B READY and a swap pending. Targeting the load before the swap overwrites the bank being made live. A corrupt old bank is forgotten at the swap.
      - high
      - The swap is resolved first and the load target is taken from the state after it. Each bank has a sticky corrupt bit, cleared only by a load into it, read for the bank named in the frame's context.
-     - Top-level test ``review_store`` (a load on the tuser beat with a swap pending, ECC faults in each bank around swaps). Model-store unit test. ``make formal`` (model store).
+     - Top-level test ``review_store`` (a load on the tuser beat with a swap pending, ECC faults in each bank around swaps). Unit test ``model_store``. ``make formal`` (model store).
    * - 4
      - Every-tile mode at T = 64 with 8 tiles across makes a record every 16 cycles. A two-record buffer drops 3 of 8 records per band, more at 50 % wready. Pipelined bursts leave a gap or overwrite a counted record on a write error.
      - high
      - The record buffer holds 9 records and one burst is in flight at a time. The write pointer advances only on OKAY and the next record reuses a failed slot.
-     - Top-level tests ``recorder_t64``, ``recorder_overflow`` and ``recorder_error``. Recorder unit test. ``make formal`` (recorder, the record-count identity).
+     - Top-level tests ``recorder_t64``, ``recorder_overflow`` and ``recorder_error``. Unit test ``recorder``. ``make formal`` (recorder, the record-count identity).
    * - 5
      - A RETIRING bank that waits for its last frame's end token never frees when that token left before the swap, so the next load hangs. A count taken at the token misses frame f, whose first tile token can leave after frame f+1 started.
      - high
      - Each bank counts the frames that hold it from their start of frame to their end token leaving the lanes, or to their release when they emit nothing. A RETIRING bank with a zero count becomes EMPTY.
-     - Top-level test ``store_blanking``. Model-store unit test (release after the next start of frame). Model-store checker and ``make formal`` (model store).
+     - Top-level test ``store_blanking``. Unit test ``model_store`` (release after the next start of frame). Model-store checker and ``make formal`` (model store).
    * - 6
      - Tile t's record needs its features after the copied-down vector register already holds tile t+1. The frame record needs the winner's vector, known only after the last tile.
      - medium
@@ -55,21 +60,21 @@ listed under Known issues in the README.
      - An apply changes T at frame f+1, which is then discarded. A clear that waits for acceptance is lost and f+2 compares against f's tiles. A clear at start of frame lets a discarded frame change history.
      - medium
      - A sticky history-reset pending bit flags every frame until a flagged frame is accepted. Flagged frames read no history, and the reset is applied at that frame's accepted end.
-     - Top-level tests ``review_geometry`` and ``history``. Pixel-path unit test (pending bit every cycle).
+     - Top-level tests ``review_geometry`` and ``history``. Unit test ``moments``, which also drives the ingress (pending bit every cycle).
    * - 9
      - tuser on consecutive beats, or held high for a line, makes a discarded frame end and a frame start every cycle, up to 256 tokens in 128 cycles, which overflows the feature queue and can leave a bank held forever.
      - high
      - A frame discarded before its first tile token emits no token and releases its bank, and its flags pass to the next frame that emits. The frame-start token leaves with the first tile token. The queue bound of 8 vectors and 2 control tokens is asserted.
-     - Top-level test ``glitch``. Pixel-path unit test (tuser on consecutive beats and held for a line). Scorer checker (queue bound). ``make formal`` (ingress, at most 16 pixel frames ahead of the token stream).
+     - Top-level test ``glitch``. Unit test ``moments`` (tuser on consecutive beats and held for a line). Scorer checker (queue bound). ``make formal`` (ingress, at most 16 pixel frames ahead of the token stream).
    * - 10
      - log2 flux in [0, 36) with 17 fraction bits needs 2^-29 absolute accuracy, which linear interpolation reaches only with about 16,384 table entries.
      - medium
      - Second-order interpolation with a generated coefficient table. The table now has 1,024 segments, so the unrounded result lies within 2^-32 of log2, which is 2^-12 of an LSB at the largest log2 binary point (20).
-     - Log2 unit test (error bound in every table segment, and the table checked bit for bit against a C model of its format).
+     - Unit test ``log2`` (error bound in every table segment, and the table checked bit for bit against a C model of its format).
    * - 11
      - History at 576 entries of about 180 bits does not fit one macro, and its reads must fit the 16-cycle interval. Node levels 0 and 1 in flops would be about 60,000 flops.
      - low
-     - History kept in one 576-word single-port RAM that is read eight times and written once in each 16-cycle interval, and tiled by the RAM wrapper onto register-file macros. Levels 0 and 1 on the small SRAM and register-file macros.
+     - History kept in one 576-word single-port RAM that is read eight times and written once in each 16-cycle interval, and tiled by the RAM wrapper onto register-file macros. Levels 0 and 1 on the fakeram 32x46 and 64x20 macros.
      - ``make synth`` (the full default build synthesizes with the flow's stock 4,096-bit memory limit, with 341 macros and every path positive before placement).
    * - 12
      - Injection is requested while a pixel frame is on line 3, and line 4 is short. No tile has completed, so the frame emits no token, and an injector that waits for the last pixel frame's end token never starts. Every later pixel frame is then dropped.
@@ -117,4 +122,4 @@ loader's end against a swap, and scrub accesses against load starts.
      - Lane reads hold a level while the queue has taken a scrub rewrite for it, and a ``CTRL.LOAD`` then starts a load into the rewrite's bank. The correction was counted when the queue took the rewrite, and the write is made later in the loading bank. An uncorrectable find that empties a READY bank meets a queued rewrite the same way.
      - medium
      - The scrubber keeps a rewrite flag and bank for each queued request and counts a correction only when ``mnt_req_done`` shows its write made in a bank that is still scrubbed and does not start loading in that cycle. The write still reaches the memory, always ahead of the loader's first write, which writes the word again, so the loaded image is unchanged.
-     - Model-store unit test (phases that hold the rewrite's level across a load start, free it in the cycle the load starts, and empty the READY bank between the rewrite's take and its write). Checker assertion ``a_scrub_port_count`` and proof property ``i_scrub_port``.
+     - Unit test ``model_store`` (phases that hold the rewrite's level across a load start, free it in the cycle the load starts, and empty the READY bank between the rewrite's take and its write). Checker assertion ``a_scrub_port_count`` and proof property ``i_scrub_port``.

@@ -42,8 +42,9 @@ Build parameters
      - 4 to 8
      - tree depth (levels of internal nodes)
 
-Fixed: 32 features, 4 classes, at most 8 tiles across and 64 tiles in a frame.
-We ship three builds, each with an ``rtl/*.f`` list:
+The feature count (32), the class count (4) and the grid limits (8 tiles
+across, 64 tiles in a frame) are fixed. We ship four builds, each with an
+``rtl/*.f`` list:
 
 .. list-table::
    :header-rows: 1
@@ -69,6 +70,13 @@ We ship three builds, each with an ``rtl/*.f`` list:
      - 64
      - 4
      - 383
+   * - middle
+     - 14
+     - 256
+     - 8
+     - 128
+     - 5
+     - 386
    * - large
      - 16
      - 1024
@@ -238,7 +246,7 @@ starts a new frame, so a missing line discards the old frame and the same
 beat is beat 0 of line 0 of the new one. A ``tuser`` beat that also has
 ``tlast`` is a short line of the new frame. Every beat after reset (from edge
 r + 2, see `Reset`_), an accepted frame or a discarded frame until the next
-``tuser`` is stray: it is counted in ``CNT_STRAY`` and dropped. A discarded
+``tuser`` is stray. It is counted in ``CNT_STRAY`` and dropped. A discarded
 frame is counted by its cause, raises ``IRQ_DISCARD``, leaves history and
 persistence as they were and produces no decision and no record. It still
 increments the frame number.
@@ -283,9 +291,9 @@ A set is valid when every rule holds:
 - ``RECORD_MODE`` is 0, 1 or 2;
 - ``TRIG_WIDTH`` is 1 to 255.
 
-An apply with a set that breaks a rule is refused whole: the live set stays,
-``CNT_APPLY_REF`` counts it and ``IRQ_APPLY_ERR`` is raised. The reset set is
-valid (W = H = 256, T = 64, origin 0, 4 x 4 tiles).
+An apply with a set that breaks a rule is refused whole. The live set stays,
+``CNT_APPLY_REF`` counts the refusal and ``IRQ_APPLY_ERR`` is raised. The
+reset set is valid (W = H = 256, T = 64, origin 0, 4 x 4 tiles).
 
 Moments
 -------
@@ -497,16 +505,18 @@ when that margin is >= 0.
 
 A decision is invalid when any tree evaluation of the frame read an
 uncorrectable word, when the frame started with no LIVE bank, or when the
-frame's bank is marked corrupt at the time its decision is made. Persistence
-keeps the hits of the last n decided frames (k and n from the frame's set).
-A frame with the clear-persistence flag empties it first. The clear acts when the
-frame's start reaches the decision logic, so it holds even when that frame is
-later discarded. A decided frame
-enters it as a hit when it hits and is valid, and as a miss otherwise. The
-frame triggers when it hits, it is valid and at least k of the last n entries,
-its own included, are hits. Only accepted pixel frames drive ``trigger_o``.
-Injected frames are decided the same way, and their trigger flag appears in
-the record only.
+frame's bank is marked corrupt at the time its decision is made. No port
+fixes that time, so an uncorrectable find in the frame's bank close to it,
+by the scrubber or by a later frame's evaluation, can fall on either side.
+
+Persistence keeps the hits of the last n decided frames (k and n from the
+frame's set). A frame with the clear-persistence flag empties it first. The
+clear acts when the frame's start reaches the decision logic, so it holds
+even when that frame is later discarded. A decided frame enters it as a hit
+when it hits and is valid, and as a miss otherwise. The frame triggers when
+it hits, it is valid and at least k of the last n entries, its own included,
+are hits. Only accepted pixel frames drive ``trigger_o``. Injected frames are
+decided the same way, and their trigger flag appears in the record only.
 
 The trigger unit times each accepted pixel frame from its last beat. It
 keeps that frame's number and takes a decision only when it is a pixel
@@ -535,15 +545,23 @@ There are two banks. Each is EMPTY (0), LOADING (1), READY (2), LIVE (3) or
 RETIRING (4), shown in ``STATUS``. Both are EMPTY after reset.
 
 - ``CTRL.LOAD`` targets the bank that is not LIVE after any swap taken in the
-  same cycle, or bank 0 when no bank is LIVE. A READY target is overwritten. A RETIRING target is loaded once
-  no frame holds it. The target goes to LOADING. A load command while a load is
-  running is refused with ``LERR_BUSY`` and does not change either bank.
-- A load reads ``MODEL_LEN`` bytes from ``MODEL_ADDR``. It succeeds when the
-  header is correct, the length equals the image size of the build and the
-  CRC matches. The bank becomes READY, ``CNT_LOADS_OK`` and ``IRQ_LOAD_DONE``
-  follow and its corrupt bit clears. Otherwise the bank becomes EMPTY,
-  ``LOAD_STATUS`` holds the cause, and ``CNT_LOADS_ERR`` and ``IRQ_LOAD_ERR``
-  follow. The LIVE bank is never touched by a load.
+  same cycle, or bank 0 when no bank is LIVE. An EMPTY or READY target goes to
+  LOADING at once, and a READY target's model is overwritten. A RETIRING
+  target goes to LOADING once no frame holds it.
+- ``STATUS.LOAD_BUSY`` is set from the edge after the command's write edge
+  until the load ends, including while the load waits for a RETIRING target.
+  A command that arrives while it is set is refused with ``LERR_BUSY``. The
+  refusal changes neither bank nor the running load, and the cause in
+  ``LOAD_STATUS`` reads 7 until the running load ends. A command that arrives
+  in the cycle in which a load ends is accepted, and its target is chosen from
+  the bank states after that end.
+- A load reads ``MODEL_LEN`` bytes from ``MODEL_ADDR``, both taken when its
+  command is accepted, so later writes to them act on the next command. It
+  succeeds when the header is correct, the length equals the image size of
+  the build and the CRC matches. The bank then becomes READY, its corrupt bit
+  clears, and ``CNT_LOADS_OK`` and ``IRQ_LOAD_DONE`` follow. Otherwise the
+  bank becomes EMPTY, ``LOAD_STATUS`` holds the cause, and ``CNT_LOADS_ERR``
+  and ``IRQ_LOAD_ERR`` follow. The LIVE bank is never touched by a load.
 - ``CTRL.SWAP`` sets a pending swap (``STATUS.SWAP_PEND``). At the first start
   of frame, pixel or injected, at which it is pending and a bank is READY, the
   READY bank becomes LIVE for that frame, the old LIVE bank becomes RETIRING,
@@ -556,7 +574,7 @@ RETIRING (4), shown in ``STATUS``. Both are EMPTY after reset.
   while the bank is EMPTY or LOADING.
 
 The scrubber walks every word of each bank that is READY, LIVE or RETIRING,
-which we call a scrubbed bank. A bank holds W = ``TREES`` * (2^(``DEPTH``+1) - 1)
+which we call a scrubbed bank. A bank holds W = TREES * (2^(DEPTH + 1) - 1)
 words (1,984 at the small build), and the walk visits them in the order of the
 image's tree words. After a bank's last word the walk goes on at word 0 of
 the other bank when that bank is scrubbed, and at word 0 of the same bank
@@ -609,23 +627,23 @@ ahead of the scrubber's next read and is made 7 cycles after the read when no
 tree evaluation, loader write or ``CTRL.LOAD`` meets it. It delays the reads
 after it by at most one cycle. The word is counted in ``CNT_ECC_CORR`` when the
 rewrite is made at the memory, which is 2 cycles after the queue takes it
-when no tree evaluation holds the queue. A load that starts into the bank
-before the rewrite is made, or in the same cycle, drops the rewrite, which is
-then not counted, and a bank that becomes EMPTY before the rewrite drops it
-the same way. A dropped rewrite that the queue had already taken still
-reaches the memory, but always before the loader's first write to the bank,
-so the loader owns the bank's contents from its first write and the loaded
-image is unchanged. A word read from a bank that stops being
-scrubbed or starts loading before the read's result is checked is not reported
-at all.
+when no tree evaluation holds the queue.
 
-An uncorrectable word found by the scrubber or by a tree evaluation is counted in
-``CNT_ECC_UNCORR`` and sets the bank's sticky corrupt bit, which only a
-successful load into that bank clears. Lane corrections are counted once per
-tree evaluation that corrected at least one word. Tree evaluations of a frame
-that started with no LIVE bank read whatever a bank holds, so they count no
-ECC event and mark no bank corrupt. Their frame's decision is invalid through
-the no-model flag.
+A load that starts into the bank before the rewrite is made, or in the same
+cycle, drops the rewrite, which is then not counted. A bank that becomes
+EMPTY before the rewrite drops it the same way. A dropped rewrite that the
+queue had already taken still reaches the memory, but always before the
+loader's first write to the bank, so the loaded image is unchanged. A word
+read from a bank that stops being scrubbed or starts loading before the
+read's result is checked is not reported at all.
+
+An uncorrectable word found by the scrubber or by a tree evaluation is
+counted in ``CNT_ECC_UNCORR`` and sets the bank's sticky corrupt bit, which
+only a successful load into that bank clears. Lane corrections are counted
+once per tree evaluation that corrected at least one word. Tree evaluations
+of a frame that started with no LIVE bank read whatever a bank holds, so they
+count no ECC event and mark no bank corrupt. Their frame's decision is
+invalid through the no-model flag.
 
 An uncorrectable word found in a READY bank also returns that bank to EMPTY
 and raises ``IRQ_BANK_LOST``. Its corrupt bit stays set. The find is resolved
@@ -679,21 +697,28 @@ comparisons send every feature left.
 
 The last beat holds in bits 31:0 the CRC-32 of every preceding byte of the
 image, and zero in bits 127:32. A last beat with a non-zero bit above bit 31
-fails the load as a CRC mismatch. The CRC is that of IEEE 802.3 and zlib:
-polynomial 0x04C11DB7, reflected input and output, initial value 0xFFFFFFFF,
-final XOR 0xFFFFFFFF. An image is 16 * (4 + TREES * (2^(DEPTH+1) - 1) / 4 + 1)
+fails the load as a CRC mismatch. The CRC is that of IEEE 802.3 and zlib
+(polynomial 0x04C11DB7, reflected input and output, initial value 0xFFFFFFFF,
+final XOR 0xFFFFFFFF). An image is 16 * (4 + TREES * (2^(DEPTH+1) - 1) / 4 + 1)
 bytes, 130,128 at the default build.
 
-``LOAD_STATUS`` causes: 1 magic or format, 2 trees or depth, 3 classes out of
-range or a base word that is not a sign-extended 24-bit value, 4 length, 5 CRC
-(a mismatch or a non-zero upper part of the last beat), 6 read response error,
-7 load refused while busy. The length is checked at the command. Otherwise the
-first failure in the order the image is read is reported: a read error on a
-header beat is cause 6, the header checks follow in the order 1, 2, 3 once the
-header has arrived, a read error on a later beat is cause 6, and the CRC is
-checked last.
+``LOAD_STATUS`` causes:
 
-Stored words carry a Hsiao (39,32) code. ``ECC_INJ`` arms a test fault: the
+- 1 magic or format
+- 2 trees or depth
+- 3 classes out of range, or a base word that is not a sign-extended 24-bit
+  value
+- 4 length
+- 5 CRC (a mismatch or a non-zero upper part of the last beat)
+- 6 read response error
+- 7 load refused while busy
+
+The length is checked at the command. Any other failure is reported in the
+order the image is read. A read error on a header beat gives cause 6. Once
+the header has arrived, its checks follow in the order 1, 2, 3. A read error
+on a later beat gives cause 6, and the CRC is checked last.
+
+Stored words carry a Hsiao (39,32) code. ``ECC_INJ`` arms a test fault. The
 next time the loader writes body word ``ECC_INJ_WORD`` (counting from 0 at the
 first tree word), it flips stored bit ``BIT_A`` of the 39-bit code word (bits
 31:0 data, 38:32 check bits), and also ``BIT_B`` when ``DOUBLE`` is set. The
@@ -737,15 +762,20 @@ scored tile and a frame record for every decided frame. Injected frames treat
 mode 0 as mode 1. Tile records of a frame that is discarded after some of its
 tiles were scored are still written, and no frame record follows them.
 
-The ring holds ``RING_SIZE`` slots and at most ``RING_SIZE - 1`` records.
-Hardware advances ``RING_WR`` after an OKAY write response. Software consumes
+The ring holds ``RING_SIZE`` slots and at most ``RING_SIZE - 1`` records, so
+while ``RING_SIZE`` is 0 or 1 every record is dropped as overflow. Records are
+written in the order they are made. Hardware advances ``RING_WR`` after an
+OKAY write response, from ``RING_SIZE - 1`` back to 0. Software consumes
 records and advances ``RING_RD``. A record is dropped as overflow when, at
 the moment it is made, the record buffer (9 records) is full or the ring has
 no free slot counting records already buffered. A failed write is counted and
 the next record is written to the same slot. At every cycle
 ``CNT_REC_MADE = CNT_REC_WRITTEN + CNT_REC_OVERFLOW + CNT_REC_FAILED + REC_INFLIGHT``
-(modulo 2^32). Software changes ``RING_BASE`` or ``RING_SIZE`` only while
-``STATUS.REC_BUSY`` is 0, and a write to either sets both pointers to 0.
+(modulo 2^32).
+
+Software changes ``RING_BASE`` or ``RING_SIZE`` only while ``STATUS.REC_BUSY``
+is 0, and a write to either sets both pointers to 0. The outcome of a change
+while ``REC_BUSY`` is 1 is not specified.
 
 Feature injection
 -----------------
@@ -758,8 +788,10 @@ starts at ``INJ_ADDR + 128 * INJ_TILES * j``. Bits 31:24 of a word are
 ignored. An injected vector carries no default flags (``FFLAGS`` is 0).
 
 The request is accepted when no injection is active, ``INJ_FRAMES`` is not 0
-and ``INJ_TILES`` is 1 to 64. An accepted request sets ``STATUS.INJ_ACTIVE``
-and clears ``INJ_STATUS``. A refused request raises ``IRQ_INJ_ERR`` and
+and ``INJ_TILES`` is 1 to 64. An accepted request takes ``INJ_ADDR``,
+``INJ_FRAMES`` and ``INJ_TILES`` as they are then, so later writes to them act
+on the next request. It sets ``STATUS.INJ_ACTIVE`` and clears ``INJ_STATUS``.
+A refused request raises ``IRQ_INJ_ERR`` and
 changes nothing else, so a running injection continues and ``INJ_STATUS``
 keeps its value.
 
@@ -827,10 +859,23 @@ Registers
 
 Registers are 32 bits at the offsets below. Unlisted bits read 0 and ignore
 writes. An access to an unlisted offset, or a write to a read-only register,
-completes with ``PSLVERR`` and has no effect (reads return 0). Shadowed
-registers (S) read back the value written. Their live copy is read-only at
-the offset plus 0x100. The C header ``sw/hbd_regs.h`` gives every offset and
-field.
+completes with ``PSLVERR`` and has no effect (reads return 0). A read returns
+the value the register holds in the setup phase of the access, so a read that
+completes at edge a does not see a change made at edge a - 1. The C header
+``sw/hbd_regs.h`` gives every offset, the position and width of every field
+in a register with several fields, and the codes of the bank states and load
+causes.
+
+Software writes the shadowed registers (S), which read back the value
+written, and then ``CTRL.APPLY``, which sets ``STATUS.APPLY_PEND``. The next
+frame start, pixel or injected, checks the whole shadow set against the rules
+of `Geometry`_ and either copies it to the live set or refuses it, and
+``APPLY_PEND`` clears in both cases. A pixel frame dropped for injection
+takes no apply. The live copy of a shadowed register is read-only at its
+offset plus 0x100.
+
+A ``CTRL`` write can set several bits, and each acts at the write edge as it
+would alone.
 
 .. list-table::
    :header-rows: 1
@@ -879,7 +924,7 @@ field.
      - LOAD_STATUS
      - RO
      - 0
-     - 3:0 cause of the last load (0 success), 8 its target bank
+     - 3:0 cause of the last load that ended or was refused (0 success), 8 target bank of the last accepted command
    * - 0x024
      - INJ_STATUS
      - RO
@@ -1009,7 +1054,7 @@ field.
      - INJ_ADDR
      - RW
      - 0
-     - 31:4
+     - 31:4 (3:0 read 0)
    * - 0x0C4
      - INJ_FRAMES
      - RW
@@ -1029,7 +1074,7 @@ field.
      - TS_LO
      - RO
      - 0
-     - timestamp bits 31:0, and a read latches bits 63:32 into TS_HI
+     - timestamp bits 31:0, and a read latches bits 63:32 of the same cycle into TS_HI
    * - 0x0DC
      - TS_HI
      - RO
@@ -1059,7 +1104,9 @@ differ by the number of cycles between their ``tuser`` beats.
 
 The frame number starts at 0 after reset. Each frame start (every ``tuser``
 beat, including frames dropped for injection, and every injected frame)
-increments it and the frame takes the new value, so the first frame is 1.
+increments it and the frame takes the new value, so the first frame is 1. A
+pixel frame dropped for injection and an injected frame can start in the same
+cycle. Both are numbered, and the injected frame takes the higher number.
 
 Interrupts
 ~~~~~~~~~~
@@ -1197,8 +1244,8 @@ below means that edge is also the one that transfers the named beat.
      - Vectors read completely before the failing beat are scored. The frame ends discarded, and the injection ends when that frame end has left the ensemble, with ``IRQ_INJ_ERR`` and then ``IRQ_INJ_DONE``.
    * - End of injection and a ``tuser`` beat
      - A frame whose ``tuser`` beat is transferred at or after the edge at which ``STATUS.INJ_ACTIVE`` clears is processed. An earlier one is dropped.
-   * - ``RING_RD`` write and a record being made
-     - The recorder uses the value before the write for a record made in the cycle of the write edge, so such a record can be dropped as overflow although the write frees a slot.
+   * - ``RING_RD`` write or write response and a record being made
+     - The recorder checks a record made at an edge against the buffer and ring as they were before that edge. A ``RING_RD`` write that completes at that edge, or a write response (``bvalid`` and ``bready``) at that edge, frees room only for later records, so the record can be dropped as overflow although a slot is freed at the same edge.
    * - W1C clear and the same status bit being set
      - A W1C that completes at or before the count edge of the event leaves the bit set, so the new event is not lost. For a pixel beat that is up to two edges after the beat (see `Count edges`_).
    * - ``CTRL.CNT_CLR`` and a counted event
@@ -1218,6 +1265,8 @@ below means that edge is also the one that transfers the named beat.
    * - ``CTRL.HIST_CLR`` during a frame
      - The frame in progress is not flagged. A frame whose ``tuser`` beat is transferred at or after the write edge is flagged, and so is every later one until a flagged frame is accepted.
    * - ``CTRL.LOAD`` while a load runs
-     - Refused (``LERR_BUSY``), and the running load continues.
+     - Refused (``LERR_BUSY``) while ``STATUS.LOAD_BUSY`` is set, and the running load continues. A command that arrives in the cycle in which the load ends is accepted.
+   * - Load end and a frame start with a swap pending
+     - A bank that becomes READY in the cycle in which a frame start resolves the swap is not taken by that frame. The swap stays pending and is taken at the next frame start.
    * - Shadow register write and an apply being taken
      - A shadow written at or before the edge of the ``tuser`` beat that takes the apply is part of the applied set.

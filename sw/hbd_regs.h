@@ -100,6 +100,7 @@
 #define HBD_STAT_REC_BUSY                6
 #define HBD_STAT_BANK0_LSB               8
 #define HBD_STAT_BANK1_LSB               12
+#define HBD_STAT_BANK_W                  3
 #define HBD_STAT_CORRUPT0                16
 #define HBD_STAT_CORRUPT1                17
 #define HBD_STAT_TRIG_LATE               18
@@ -123,17 +124,40 @@
 #define HBD_IRQ_BANK_LOST                15
 #define HBD_IRQ_W                        16
 
-/* Field positions */
+/* Field positions and widths */
 #define HBD_PERSIST_K_LSB                0
+#define HBD_PERSIST_K_W                  5
 #define HBD_PERSIST_N_LSB                8
+#define HBD_PERSIST_N_W                  5
 #define HBD_ECC_INJ_A_LSB                0
+#define HBD_ECC_INJ_A_W                  6
 #define HBD_ECC_INJ_B_LSB                8
+#define HBD_ECC_INJ_B_W                  6
 #define HBD_ECC_INJ_ARM                  16
 #define HBD_ECC_INJ_DOUBLE               17
 #define HBD_LOAD_ERR_LSB                 0
+#define HBD_LOAD_ERR_W                   4
 #define HBD_LOAD_BANK_BIT                8
 #define HBD_INJ_DONE_LSB                 0
+#define HBD_INJ_DONE_W                   16
 #define HBD_INJ_ERR_BIT                  31
+
+/* Bank states (STATUS bank fields) */
+#define HBD_BANK_EMPTY                   0
+#define HBD_BANK_LOADING                 1
+#define HBD_BANK_READY                   2
+#define HBD_BANK_LIVE                    3
+#define HBD_BANK_RETIRING                4
+
+/* Load causes (LOAD_STATUS bits 3:0) */
+#define HBD_LERR_NONE                    0
+#define HBD_LERR_MAGIC                   1
+#define HBD_LERR_BUILD                   2
+#define HBD_LERR_CLASSES                 3
+#define HBD_LERR_LENGTH                  4
+#define HBD_LERR_CRC                     5
+#define HBD_LERR_RRESP                   6
+#define HBD_LERR_BUSY                    7
 
 /* Reset values of the shadowed set */
 #define HBD_RST_FRAME_W                  0x00000100u
