@@ -874,8 +874,8 @@ of `Geometry`_ and either copies it to the live set or refuses it, and
 takes no apply. The live copy of a shadowed register is read-only at its
 offset plus 0x100.
 
-A ``CTRL`` write can set several bits, and each acts at the write edge as it
-would alone.
+A ``CTRL`` write can set several bits, and each acts as it would if it were
+written alone at the same edge.
 
 .. list-table::
    :header-rows: 1
