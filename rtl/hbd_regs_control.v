@@ -281,6 +281,7 @@ module hbd_regs_control #(
   reg hist_clr_q;
   reg ring_cfg_wr_q;
   reg swap_pend_q;
+  reg swap_wr_q;
   reg ecc_arm_q;
   reg [15:0] ring_rd_q;
 
@@ -302,13 +303,23 @@ module hbd_regs_control #(
     end
   end
 
-  // A new request written at the edge that also ends its clear stays set.
+  // The model store reports a taken swap one edge after it sampled the
+  // pending bit, so a request written at that edge is a new one and must
+  // survive the clear, as must one written at the clear edge itself.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swap_wr_q <= 1'b0;
+    end else begin
+      swap_wr_q <= ctrl_bits[CTRL_SWAP];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       swap_pend_q <= 1'b0;
     end else if (ctrl_bits[CTRL_SWAP]) begin
       swap_pend_q <= 1'b1;
-    end else if (ms_swap_taken) begin
+    end else if (ms_swap_taken && !swap_wr_q) begin
       swap_pend_q <= 1'b0;
     end
   end

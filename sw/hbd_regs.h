@@ -79,7 +79,7 @@
 #define HBD_REG_CNT_TRIG_LATE            0x24Cu
 
 /* Values */
-#define HBD_HBD_ID_VALUE                 0x48424454u
+#define HBD_ID_VALUE                 0x48424454u
 
 /* CTRL bits (write 1 to act, read as zero) */
 #define HBD_CTRL_APPLY                   0

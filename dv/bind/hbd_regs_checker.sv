@@ -149,20 +149,28 @@ module hbd_regs_checker #(
   a_swap_set :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_bits[CTRL_SWAP] |=> reg_swap_pend);
 
+  // A request written at the edge that the taken swap is reported after is a new one
   a_swap_cleared :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ms_swap_taken && !ctrl_bits[CTRL_SWAP] |=> !reg_swap_pend);
+      ms_swap_taken && !ctrl_bits[CTRL_SWAP] && !$past(
+      ctrl_bits[CTRL_SWAP]
+  ) |=> !reg_swap_pend);
+
+  a_swap_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) ms_swap_taken && $past(
+      ctrl_bits[CTRL_SWAP]
+  ) |=> reg_swap_pend);
 
 endmodule
 
 bind hbd_regs hbd_regs_checker #(
-    .IRQ_W        (IRQ_W),
-    .CTX_W        (CTX_W),
-    .LIVE_W       (4 * DIM_W + TLOG2_W + TILES_X_W + TILES_Y_W + TCOUNT_W + 48 + CLASSES * THR_W + 20),
+    .IRQ_W(IRQ_W),
+    .CTX_W(CTX_W),
+    .LIVE_W(4 * DIM_W + TLOG2_W + TILES_X_W + TILES_Y_W + TCOUNT_W + 48 + CLASSES * THR_W + 20),
     .CTX_FRAME_LSB(CTX_FRAME_LSB),
-    .CTRL_APPLY   (CTRL_APPLY),
-    .CTRL_SWAP    (CTRL_SWAP),
-    .CTRL_TS_LOAD (CTRL_TS_LOAD),
+    .CTRL_APPLY(CTRL_APPLY),
+    .CTRL_SWAP(CTRL_SWAP),
+    .CTRL_TS_LOAD(CTRL_TS_LOAD),
     .REG_RING_BASE(REG_RING_BASE),
     .REG_RING_SIZE(REG_RING_SIZE)
 ) u_hbd_regs_checker (

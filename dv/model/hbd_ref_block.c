@@ -929,7 +929,7 @@ int hbd_ref_reg_expect(const hbd_ref_t *r, uint32_t addr, uint32_t *value, uint3
     }
   } else {
     switch (a) {
-      case 0x000: v = HBD_HBD_ID_VALUE; break;
+      case 0x000: v = HBD_ID_VALUE; break;
       case 0x004:
         v = (uint32_t)r->pixel_w | (uint32_t)tmax << 8 | (uint32_t)r->lanes << 16 |
             (uint32_t)r->depth << 24;

@@ -173,7 +173,9 @@ void closing_checks() {
 // beat. Each probe loads the bank that is not LIVE, requests a swap and
 // sends a short-line frame that takes it, with a W1C of SWAP landing at one
 // edge of the window. Two more probes write CTRL.SWAP on the tuser edge
-// itself and the W1C two and three edges later.
+// itself and the W1C two and three edges later. The last two write a second
+// CTRL.SWAP one and two edges after the beat that takes the first, which
+// must stay pending for the next frame.
 void test_edge_swap() {
   const Case &c = load_case(case_name("main256"));
   const uint32_t swap = HBD_BIT(HBD_IRQ_SWAP);
@@ -215,6 +217,23 @@ void test_edge_swap() {
     check(bit == kept(edges, kCountEdge),
           "IRQ_STATUS.SWAP %u after a W1C %d edges after a tuser beat that met its CTRL.SWAP", bit, edges);
     rd(HBD_REG_STATUS);
+  }
+
+  // A second CTRL.SWAP just after the tuser beat that takes the first waits for the next frame
+  for (int edges = 1; edges <= 2; edges++) {
+    load_other();
+    ctrl(HBD_CTRL_SWAP);
+    int tag = send_beats({pulse()}, idle_after(50));
+    wr_at(HBD_REG_CTRL, HBD_BIT(HBD_CTRL_SWAP), tag, 0, 0, edges);
+    after_stream();
+    uint32_t status = rd(HBD_REG_STATUS);
+    check(status & HBD_BIT(HBD_STAT_SWAP_PEND),
+          "STATUS 0x%08x: a CTRL.SWAP %d edges after the tuser beat that took the pending swap was lost", status, edges);
+    load_other();
+    send_beats({pulse()}, idle_after(50));
+    after_stream();
+    status = rd(HBD_REG_STATUS);
+    check(!(status & HBD_BIT(HBD_STAT_SWAP_PEND)), "STATUS 0x%08x: the second swap was not taken", status);
   }
 
   send_frame(c.frames[1], traffic());

@@ -287,7 +287,7 @@ module tb_regs #(
   endfunction
 
   function automatic void build_table();
-    add("ID", HBD_REG_ID, K_RO, HBD_HBD_ID_VALUE, 32'hFFFF_FFFF);
+    add("ID", HBD_REG_ID, K_RO, HBD_ID_VALUE, 32'hFFFF_FFFF);
     add("BUILD0", HBD_REG_BUILD0, K_RO, SPEC_BUILD0, 32'hFFFF_FFFF);
     add("BUILD1", HBD_REG_BUILD1, K_RO, SPEC_BUILD1, 32'hFFFF_FFFF);
     add("CTRL", HBD_REG_CTRL, K_WO, 32'd0, 32'h0000_007F);
@@ -674,7 +674,7 @@ module tb_regs #(
     end
     // byte address bits 1:0 are ignored
     apb(1'b0, HBD_REG_ID + 3, 32'd0, 4'h0, got, err);
-    check(!err && got == HBD_HBD_ID_VALUE, "address bits 1:0 ignored");
+    check(!err && got == HBD_ID_VALUE, "address bits 1:0 ignored");
     // writes to unmapped and read-only offsets fail and change nothing
     for (int unsigned a = 0; a < 4096; a += 4) begin
       idx = find(a);
@@ -874,9 +874,16 @@ module tb_regs #(
       end
     join
     check(swap_pend, "a swap written with the clear stays pending");
+    // the model store reports a take one edge after it sampled the level, so
+    // a request written at that edge is a new one
     ms_swap_taken = 1'b1;
     idle(1);
     ms_swap_taken = 1'b0;
+    check(swap_pend, "a swap written one edge before the clear stays pending");
+    ms_swap_taken = 1'b1;
+    idle(1);
+    ms_swap_taken = 1'b0;
+    check(!swap_pend, "swap taken clears the level again");
     // ring configuration writes pulse and clear RING_RD
     wr(HBD_REG_RING_RD, 32'd17);
     expect_rd(HBD_REG_RING_RD, 32'd17, "RING_RD");
