@@ -46,7 +46,10 @@ module hbd_tb_axi_rd_mem (
       now = now + 1;
 
       // ADDRESS
-      if (arvalid && arready) queue.push_back('{int'(araddr), int'(arlen), now + longint'(tb_rd_latency())});
+      if (arvalid && arready) begin
+        queue.push_back('{int'(araddr), int'(arlen), now + longint'(tb_rd_latency())});
+        tb_rd_burst(int'(araddr), int'(arlen));
+      end
 
       // DATA
       if (rvalid && rready) begin
@@ -62,6 +65,7 @@ module hbd_tb_axi_rd_mem (
         if (queue.size() > 0 && now >= queue[0].ready_at && tb_ready(CH_R)) begin
           bit [127:0] data;
           int resp;
+          tb_rd_position(beat, queue[0].len);
           resp = tb_mem_read(queue[0].addr + BEAT_BYTES * beat, data);
           rvalid <= 1'b1;
           rdata <= data;

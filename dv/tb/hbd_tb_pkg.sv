@@ -63,6 +63,16 @@ package hbd_tb_pkg;
     input int         strb,
     input bit         last
   );
+  // Read log: a burst at its address handshake, and the place of the beat
+  // tb_mem_read answers next
+  import "DPI-C" context function void tb_rd_burst(
+    input int addr,
+    input int len
+  );
+  import "DPI-C" context function void tb_rd_position(
+    input int beat,
+    input int len
+  );
   import "DPI-C" context function int tb_mem_wburst(input int addr);
   import "DPI-C" context function void tb_wr_reset();
 

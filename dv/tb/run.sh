@@ -14,7 +14,9 @@ spec_registers spec_apply spec_persist spec_ring spec_clear_edge spec_pixels spe
 inject_refused reset_release edge_swap edge_trigger edge_counters edge_irq_beats reset_edges \
 port_pprot port_axi \
 rules_load_order rules_winner_tie rules_dlog_clamp rules_reset_set \
-rules_ring_rd rules_inject_edge rules_inject_handover rules_ready_find"
+rules_ring_rd rules_inject_edge rules_inject_handover rules_ready_find \
+errors_load_read errors_inject_read errors_write errors_stream errors_registers errors_image \
+errors_ecc errors_reset"
 # The middle and large builds run a short set, which covers their parameters
 # at the top level without repeating every case of the default build.
 case $build in

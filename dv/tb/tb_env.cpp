@@ -180,7 +180,11 @@ struct Page {
   uint8_t data[4096];
 };
 std::unordered_map<uint32_t, std::unique_ptr<Page>> pages;
-std::set<uint32_t> error_beats;
+std::map<uint32_t, int> error_beats;  // beat address and its RRESP
+std::vector<ReadBurst> burst_log;
+std::vector<ErrorBeat> error_log;
+int rd_beat = 0;   // place of the beat being answered in its burst
+int rd_beats = 0;
 BusConfig bus_cfg;
 
 std::vector<uint8_t> w_cur;
@@ -192,7 +196,7 @@ struct Response {
 };
 std::deque<Response> b_queue;
 uint64_t write_bursts = 0;
-std::set<uint64_t> write_faults;
+std::map<uint64_t, int> write_faults;  // write burst number and its BRESP
 int quirks = 0;
 uint64_t rlast_early = 0;
 uint64_t rlast_missing = 0;
@@ -710,17 +714,29 @@ void mem_get(uint32_t addr, uint8_t *out, size_t len) {
   for (size_t i = 0; i < len; i++) out[i] = *mem_byte(addr + (uint32_t)i);
 }
 
-void mem_error(uint32_t addr, uint32_t len, bool on) {
+void mem_error(uint32_t addr, uint32_t len, bool on) { mem_error_resp(addr, len, on ? 2 : 0); }
+
+void mem_error_resp(uint32_t addr, uint32_t len, int resp) {
   for (uint64_t a = addr & ~15u; a < (uint64_t)addr + len; a += 16) {
-    if (on)
-      error_beats.insert((uint32_t)a);
+    if (resp)
+      error_beats[(uint32_t)a] = resp & 3;
     else
       error_beats.erase((uint32_t)a);
   }
-  hbd_ref_mem_error(ref, addr, len, on);
+  hbd_ref_mem_error(ref, addr, len, resp != 0);
 }
 
-void fail_write(uint64_t nth) { write_faults.insert(nth); }
+void fail_write(uint64_t nth) { fail_write_resp(nth, 2); }
+void fail_write_resp(uint64_t nth, int resp) { write_faults[nth] = resp & 3; }
+void fail_write_clear() { write_faults.clear(); }
+
+const std::vector<ReadBurst> &read_bursts() { return burst_log; }
+const std::vector<ErrorBeat> &error_beats_served() { return error_log; }
+
+void read_log_clear() {
+  burst_log.clear();
+  error_log.clear();
+}
 uint64_t writes_seen() { return write_bursts; }
 
 // The plusarg turns off the read checker's rlast check for the rest of the run.
@@ -1298,10 +1314,20 @@ extern "C" int tb_rd_latency() { return rand_range(bus_cfg.rd_lat_min, bus_cfg.r
 
 extern "C" int tb_wr_latency() { return rand_range(bus_cfg.wr_lat_min, bus_cfg.wr_lat_max); }
 
+extern "C" void tb_rd_burst(int addr, int len) { burst_log.push_back({(uint32_t)addr, len + 1}); }
+
+extern "C" void tb_rd_position(int beat, int len) {
+  rd_beat = beat;
+  rd_beats = len + 1;
+}
+
 extern "C" int tb_mem_read(int addr, svBitVecVal *data) {
   uint32_t a = (uint32_t)addr & ~15u;
   for (int i = 0; i < 4; i++) data[i] = word_of(mem_byte(a + 4u * (uint32_t)i));
-  return error_beats.count(a) ? 2 : 0;
+  auto e = error_beats.find(a);
+  if (e == error_beats.end()) return 0;
+  error_log.push_back({a, rd_beat, rd_beats, e->second});
+  return e->second;
 }
 
 extern "C" void tb_mem_wbeat(const svBitVecVal *data, int strb, svBit last) {
@@ -1321,7 +1347,8 @@ extern "C" int tb_mem_wburst(int addr) {
   std::vector<uint8_t> raw = std::move(w_done.front());
   w_done.pop_front();
   write_bursts++;
-  int resp = write_faults.count(write_bursts) ? 2 : 0;
+  auto fault = write_faults.find(write_bursts);
+  int resp = fault == write_faults.end() ? 0 : fault->second;
   Response r;
   r.addr = (uint32_t)addr;
   r.resp = resp;

@@ -113,8 +113,26 @@ void bus(const BusConfig &c);
 void mem_put(uint32_t addr, const std::vector<uint8_t> &bytes);  // memory and model
 void mem_get(uint32_t addr, uint8_t *out, size_t len);
 void mem_error(uint32_t addr, uint32_t len, bool on);            // RRESP SLVERR on these beats
+void mem_error_resp(uint32_t addr, uint32_t len, int resp);      // RRESP resp on these beats, OKAY clears
 void fail_write(uint64_t nth);  // BRESP SLVERR on the nth write burst counted from reset
+void fail_write_resp(uint64_t nth, int resp);
+void fail_write_clear();  // drops every planned write error
 uint64_t writes_seen();
+// Read bursts as accepted on the address channel, and read beats answered
+// with an error, with the beat's place in its burst
+struct ReadBurst {
+  uint32_t addr;
+  int beats;
+};
+struct ErrorBeat {
+  uint32_t addr;
+  int beat;
+  int beats;
+  int resp;
+};
+const std::vector<ReadBurst> &read_bursts();
+const std::vector<ErrorBeat> &error_beats_served();
+void read_log_clear();
 // Responses that break rules the block must ignore
 enum { QUIRK_RLAST = 1, QUIRK_RID = 2, QUIRK_BID = 4 };
 void axi_quirks(int mask);

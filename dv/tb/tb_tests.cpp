@@ -26,6 +26,17 @@ void test_rules_inject_handover();
 void test_rules_ready_find();
 }
 
+namespace tb_errors {
+void test_errors_load_read();
+void test_errors_inject_read();
+void test_errors_write();
+void test_errors_stream();
+void test_errors_registers();
+void test_errors_image();
+void test_errors_ecc();
+void test_errors_reset();
+}
+
 namespace {
 
 // MEMORY MAP OF THE TESTS
@@ -1199,6 +1210,14 @@ struct Registrar {
     register_test("rules_inject_edge", 3000000, tb_rules::test_rules_inject_edge);
     register_test("rules_inject_handover", 2000000, tb_rules::test_rules_inject_handover);
     register_test("rules_ready_find", 8000000, tb_rules::test_rules_ready_find);
+    register_test("errors_load_read", 8000000, tb_errors::test_errors_load_read);
+    register_test("errors_inject_read", 8000000, tb_errors::test_errors_inject_read);
+    register_test("errors_write", 6000000, tb_errors::test_errors_write);
+    register_test("errors_stream", 4000000, tb_errors::test_errors_stream);
+    register_test("errors_registers", 2000000, tb_errors::test_errors_registers);
+    register_test("errors_image", 8000000, tb_errors::test_errors_image);
+    register_test("errors_ecc", 4000000, tb_errors::test_errors_ecc);
+    register_test("errors_reset", 4000000, tb_errors::test_errors_reset);
   }
 } registrar;
 
