@@ -1045,12 +1045,18 @@ void test_errors_ecc() {
     check(((seen->frame_flags & 0x42u) == 0x42u) == frame_bad, "%s: frame flags 0x%02x", what, seen->frame_flags);
   };
 
-  // double-bit fault in the leaf tile 0 reaches in tree 1 of bank 1
-  const int tree = 1;
-  int leaf = hbd_ref_ens_leaf(&e1.ens, tree, feat[0].data());
+  // double-bit fault in bank 1, in the leaf tile 0 reaches in the first
+  // tree where some other tile reaches another leaf
+  int tree = 0, leaf = 0;
   std::set<int> readers;
-  for (int t = 0; t < tiles; t++)
-    if (hbd_ref_ens_leaf(&e1.ens, tree, feat[(size_t)t].data()) == leaf) readers.insert(t);
+  for (tree = 0; tree < build.trees; tree++) {
+    leaf = hbd_ref_ens_leaf(&e1.ens, tree, feat[0].data());
+    readers.clear();
+    for (int t = 0; t < tiles; t++)
+      if (hbd_ref_ens_leaf(&e1.ens, tree, feat[(size_t)t].data()) == leaf) readers.insert(t);
+    if (readers.size() < (size_t)tiles) break;
+  }
+  check(tree < build.trees, "no tree sends the injected tiles to different leaves");
   info("leaf %d of tree %d is reached by %zu of %d injected tiles", leaf, tree, readers.size(), tiles);
   uint32_t uncorrectable = rd(HBD_REG_CNT_ECC_UNCORR);
   wr(HBD_REG_ECC_INJ_WORD, (uint32_t)hbd_ref_word_index(build.trees, build.depth, leaf, tree));

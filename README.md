@@ -408,6 +408,20 @@ found by a test, a probe or by reasoning.
   rewrite dropped by a load start (neither is timed from the ports), late
   decisions and `CNT_CLR` clearing `STATUS.TRIG_LATE` (no stimulus makes a
   decision late), and counter wrap and 32-bit frame numbers (2^32 events).
+- The `errors_*` tests place read errors on the first, a middle and the
+  last beat of a burst by the bursts that a clean read of the same image or
+  vectors issued at the same address, so they rely on the read master
+  splitting it the same way again. Each test checks the place at which the
+  error beat was served and fails if it moved. What the loader reads after a
+  failing beat, and whether a load refused for its length reads at all, is
+  not specified and not checked. Write errors are checked with one frame
+  record in flight at a time near a full ring and across the wrap. A failing
+  response that frees a ring slot while the next record of the same band is
+  made is not tested, because the making edge of a tile record is not seen at
+  the ports. Reset is asserted during a failing load, an injection with a
+  pending read error, a held failing write response, an open frame in a
+  tvalid gap and a planted fault in a READY bank, and never inside an APB
+  access, whose outcome the specification leaves open near reset.
 - `rules_ring_rd` and `rules_ready_find` measure the count edge of a record
   and of a scrubber find at the ports and take the making edge one edge
   earlier (specification, Count edges). Their first version took the count
