@@ -281,11 +281,12 @@ struct InjectSeen {
 // LOADER READ ERRORS
 // A model image is loaded from a 4 KB aligned address and from one four
 // beats below a 4 KB boundary. A clean load at each gives the bursts the
-// read master issues, and every later load of the same image places one
-// SLVERR, DECERR or EXOKAY beat at the first, a middle or the last beat of
-// the first, a middle or the last burst. Each must fail with cause 6, leave
-// the target bank EMPTY with LOAD_ERR alone raised and the LIVE bank
-// scoring, and a clean load must still succeed afterwards.
+// read master issues. Every later load of the same image places one error
+// beat at the first, a middle or the last beat of the first, a middle or
+// the last burst, each place once with SLVERR and once with DECERR, and
+// some with EXOKAY. Each must fail with cause 6, leave the target bank
+// EMPTY with LOAD_ERR alone raised and the LIVE bank scoring, and a clean
+// load must still succeed afterwards.
 void test_errors_load_read() {
   const Case &c = load_case(case_name("main256"));
   const Ensemble &live = c.ens[0];
@@ -313,36 +314,37 @@ void test_errors_load_read() {
     check(beats * 16u >= size, "load from 0x%08x read %u beats of a %u-byte image", base, beats, size);
 
     int trial = 0;
-    for (const Place &p : burst_places(bursts)) {
-      int resp = trial % 3 == 2 ? kExokay : trial % 2 ? kDecerr : kSlverr;
-      trial++;
-      char what[160];
-      std::snprintf(what, sizeof(what), "load from 0x%08x, %s on the %s (image beat %u)", base, resp_name(resp),
-                    p.what, (p.addr - base) / 16u);
-      mem_error_resp(p.addr, 16, resp);
-      wr(HBD_REG_IRQ_STATUS, HBD_BIT(HBD_IRQ_LOAD_ERR) | HBD_BIT(HBD_IRQ_LOAD_DONE));
-      read_log_clear();
-      load(base, good);
-      mem_error_resp(p.addr, 16, kOkay);
-      errors++;
-      check_served(what, p, resp);
+    for (const Place &p : burst_places(bursts))
+      for (int resp : {kSlverr, kDecerr, kExokay}) {
+        if (resp == kExokay && trial % 3) continue;
+        trial++;
+        char what[160];
+        std::snprintf(what, sizeof(what), "load from 0x%08x, %s on the %s (image beat %u)", base, resp_name(resp),
+                      p.what, (p.addr - base) / 16u);
+        mem_error_resp(p.addr, 16, resp);
+        wr(HBD_REG_IRQ_STATUS, HBD_BIT(HBD_IRQ_LOAD_ERR) | HBD_BIT(HBD_IRQ_LOAD_DONE));
+        read_log_clear();
+        load(base, good);
+        mem_error_resp(p.addr, 16, kOkay);
+        errors++;
+        check_served(what, p, resp);
 
-      uint32_t status = rd(HBD_REG_LOAD_STATUS);
-      uint32_t irq = rd(HBD_REG_IRQ_STATUS);
-      uint32_t banks = rd(HBD_REG_STATUS);
-      check((status & 0xF) == 6 && (status >> HBD_LOAD_BANK_BIT & 1) == 1,
-            "%s: LOAD_STATUS 0x%03x, cause 6 in bank 1 expected", what, status);
-      check(rd(HBD_REG_CNT_LOADS_ERR) == errors && rd(HBD_REG_CNT_LOADS_OK) == oks,
-            "%s: CNT_LOADS_ERR or CNT_LOADS_OK off", what);
-      check((irq & HBD_BIT(HBD_IRQ_LOAD_ERR)) && !(irq & HBD_BIT(HBD_IRQ_LOAD_DONE)),
-            "%s: IRQ_STATUS 0x%04x, LOAD_ERR alone expected", what, irq);
-      check(bank_state(banks, 0) == 3 && bank_state(banks, 1) == 0 && rd(HBD_REG_MODEL_ID1) == 0,
-            "%s: STATUS 0x%08x, bank 0 LIVE and bank 1 EMPTY expected", what, banks);
-      if (trial % 3 == 0) {
-        send_frame(c.frames[(size_t)(n++ % scenes)], back_to_back(200));
-        settle();
+        uint32_t status = rd(HBD_REG_LOAD_STATUS);
+        uint32_t irq = rd(HBD_REG_IRQ_STATUS);
+        uint32_t banks = rd(HBD_REG_STATUS);
+        check((status & 0xF) == 6 && (status >> HBD_LOAD_BANK_BIT & 1) == 1,
+              "%s: LOAD_STATUS 0x%03x, cause 6 in bank 1 expected", what, status);
+        check(rd(HBD_REG_CNT_LOADS_ERR) == errors && rd(HBD_REG_CNT_LOADS_OK) == oks,
+              "%s: CNT_LOADS_ERR or CNT_LOADS_OK off", what);
+        check((irq & HBD_BIT(HBD_IRQ_LOAD_ERR)) && !(irq & HBD_BIT(HBD_IRQ_LOAD_DONE)),
+              "%s: IRQ_STATUS 0x%04x, LOAD_ERR alone expected", what, irq);
+        check(bank_state(banks, 0) == 3 && bank_state(banks, 1) == 0 && rd(HBD_REG_MODEL_ID1) == 0,
+              "%s: STATUS 0x%08x, bank 0 LIVE and bank 1 EMPTY expected", what, banks);
+        if (trial % 4 == 0) {
+          send_frame(c.frames[(size_t)(n++ % scenes)], back_to_back(200));
+          settle();
+        }
       }
-    }
 
     // the master keeps serving loads after the errors
     load(base, good);
@@ -361,7 +363,8 @@ void test_errors_load_read() {
 // INJECTOR READ ERRORS
 // Three frames of four vectors from an address four beats below a 4 KB
 // boundary. A clean injection gives its read bursts, and each later one
-// places an error beat at a named place of them. The outcome is checked
+// places an error beat at a named place of them, each place once with
+// SLVERR and once with DECERR, and some with EXOKAY. The outcome is checked
 // from the rules, beside the model: frames before the failing one are
 // decided, the vectors of the failing frame read completely before the
 // beat get tile records and the rest none, the frame gets no frame record,
@@ -438,16 +441,17 @@ void test_errors_inject_read() {
   const std::vector<ReadBurst> bursts = bursts_in(base, bytes);
   info("injection from 0x%08x: %zu read bursts", base, bursts.size());
   int trial = 0;
-  for (const Place &p : burst_places(bursts)) {
-    int resp = trial % 3 == 2 ? kExokay : trial % 2 ? kDecerr : kSlverr;
-    trial++;
-    char what[160];
-    std::snprintf(what, sizeof(what), "%s on the %s (injection beat %u)", resp_name(resp), p.what,
-                  (p.addr - base) / 16u);
-    run(what, p.addr, resp, &p);
-    send_frame(c.frames[(size_t)(trial % scenes)], back_to_back(200));
-    settle();
-  }
+  for (const Place &p : burst_places(bursts))
+    for (int resp : {kSlverr, kDecerr, kExokay}) {
+      if (resp == kExokay && trial % 3) continue;
+      trial++;
+      char what[160];
+      std::snprintf(what, sizeof(what), "%s on the %s (injection beat %u)", resp_name(resp), p.what,
+                    (p.addr - base) / 16u);
+      run(what, p.addr, resp, &p);
+      send_frame(c.frames[(size_t)(trial % scenes)], back_to_back(200));
+      settle();
+    }
   // DECERR on the last beat of a vector in the middle frame
   uint32_t vector_end = base + frame_bytes + 2 * vector_bytes + 7 * 16;
   run("DECERR on the last beat of vector 2 of frame 1", vector_end, kDecerr, nullptr);
