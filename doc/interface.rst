@@ -251,6 +251,10 @@ frame is counted by its cause, raises ``IRQ_DISCARD``, leaves history and
 persistence as they were and produces no decision and no record. It still
 increments the frame number.
 
+``STATUS.IN_FRAME`` is 1 while a pixel frame is open at the ingress, from its
+``tuser`` beat until the beat that accepts or discards it. The edges within a
+few cycles of those beats at which it changes are not specified.
+
 Pixel frames that start while an accepted injection request is pending or
 running are dropped whole (see `Feature injection`_). Their beats are not
 checked, are not counted as stray, and each such frame is counted once in
