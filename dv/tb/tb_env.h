@@ -205,6 +205,8 @@ void test_spec_meet();
 void test_inject_refused();
 void test_reset_release();
 void test_edge_swap();
+void test_edge_swap_again();
+void test_edge_ring_config();
 void test_edge_trigger();
 void test_edge_counters();
 void test_edge_irq_beats();

@@ -462,4 +462,60 @@ void test_reset_edges() {
   check(rd(HBD_REG_CNT_ACCEPTED) == 2, "pixel frames after the releases were not accepted");
 }
 
+// SWAP REQUEST ONE EDGE AFTER A SWAP IS TAKEN
+// A pending swap is taken by a tuser beat, and CTRL.SWAP is written again at
+// the next edge. That request comes after the frame start, so it must stay
+// pending until the other bank is loaded and the next frame takes it.
+void test_edge_swap_again() {
+  const Case &c = load_case(case_name("main256"));
+  bring_up();
+  start_case(c, c.ens[0]);
+  settle();
+
+  load(kImageB, c.ens[1].image);
+  ctrl(HBD_CTRL_SWAP);
+  int tag = send_beats({pulse()}, idle_after(50));
+  wr_at(HBD_REG_CTRL, HBD_BIT(HBD_CTRL_SWAP), tag, 0, 0, 1);
+  after_stream();
+  uint32_t status = rd(HBD_REG_STATUS);
+  check(status & HBD_BIT(HBD_STAT_SWAP_PEND),
+        "STATUS 0x%08x: a swap written one edge after the tuser beat that took the last one is lost", status);
+
+  load(kImageA, c.ens[0].image);
+  send_frame(c.frames[1], traffic());
+  settle();
+  status = rd(HBD_REG_STATUS);
+  check(!(status & HBD_BIT(HBD_STAT_SWAP_PEND)), "STATUS 0x%08x: the second swap was not taken", status);
+  check(((status >> HBD_STAT_BANK0_LSB) & 7u) == 3u, "STATUS 0x%08x: bank 0 is not LIVE after the second swap",
+        status);
+  rd(HBD_REG_MODEL_ID0);
+  rd(HBD_REG_MODEL_ID1);
+  closing_checks();
+}
+
+// RING CONFIGURATION AGAINST THE NEXT ACCESS
+// A write to RING_SIZE sets both pointers to 0 at its edge, so RING_WR read
+// in the APB access right behind the write is 0. Records written since the
+// ring was set up leave RING_WR above 0 ahead of the write.
+void test_edge_ring_config() {
+  const Case &c = load_case(case_name("main256"));
+  bring_up();
+  start_case(c, c.ens[0], 0, 1);
+  for (int i = 0; i < 2; i++) {
+    settle();
+    drain(200000);
+    ring_reader_stop();
+    wait(1000);
+    uint32_t wrp = rd(HBD_REG_RING_WR);
+    check(wrp != 0, "RING_WR is 0 ahead of the write, so the probe shows nothing");
+    wr_async(i ? HBD_REG_RING_BASE : HBD_REG_RING_SIZE, i ? kRing : kRingSlots);
+    uint32_t after = rd(HBD_REG_RING_WR);
+    check(after == 0, "RING_WR %u read right after a %s write, expected 0", after, i ? "RING_BASE" : "RING_SIZE");
+    ring_setup(kRing, kRingSlots);
+    ring_reader(300);
+    send_frame(c.frames[(size_t)(i + 1) % c.frames.size()], traffic());
+  }
+  closing_checks();
+}
+
 }  // namespace tb

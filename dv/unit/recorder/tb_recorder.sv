@@ -576,6 +576,33 @@ module tb_recorder;
     check(!mem.exists(RING_BASE + 32'(256 * 6)) && !mem.exists(RING_BASE + 32'(256 * 7)),
           "write error: slots 6 and 7 never written");
 
+    // A record made in the cycle after a ring configuration write sees both
+    // pointers at 0. The register block clears RING_RD at the write edge and
+    // pulses the configuration in the next cycle, with the new size. The old
+    // write pointer, 7, is one below the new size, so the old pointer pair
+    // would read as a full ring.
+    configure_ring(16);
+    consume = 1'b1;
+    spaced_frames(7, 100);
+    wait_idle("configuration race fill");
+    consume = 1'b0;
+    ring_rd = rec_ring_wr;
+    check(rec_ring_wr == 16'd7, "configuration race: RING_WR 7 before the write");
+    @(negedge clk);
+    ring_size   = 16'd8;
+    ring_rd     = 16'd0;
+    ring_cfg_wr = 1'b1;
+    model_wr    = 0;
+    mem.delete();
+    slot_image.delete();
+    count_base  = exp_overflow;
+    r = random_result(ER_FRAME, RMODE_FRAME, 8'h00);
+    send_result(r);
+    ring_cfg_wr = 1'b0;
+    wait_idle("configuration race");
+    check(exp_overflow == count_base, "configuration race: the model drops nothing");
+    check_counts("configuration race");
+
     // a ring configuration write clears the write pointer
     configure_ring(8);
     repeat (2) @(negedge clk);
