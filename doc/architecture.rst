@@ -406,7 +406,14 @@ These rules sit between units and are not visible at the ports.
   corrupt. ``ev_ecc_corr_scrub`` and ``ev_ecc_uncorr_scrub`` are the
   scrubber's pulses. ``hbd_regs`` adds all of them to the ECC counters.
 - ``reg_swap_pend`` is the pending swap bit. ``ms_swap_taken`` clears it in
-  the cycle after the start of frame that took it.
+  the cycle after the start of frame that took it, except when a
+  ``CTRL.SWAP`` write completed at the edge between the two, because that
+  write is a new request.
+- ``reg_ring_cfg_wr`` pulses in the cycle after a ``RING_BASE`` or
+  ``RING_SIZE`` write, whose edge has already cleared ``RING_RD``. The
+  recorder clears its write pointer at the end of the pulse and reads it as 0
+  during the pulse, both for ``RING_WR`` and for the room of a record made in
+  that cycle.
 - The read master's clients ask for a transfer of ``rd_req_beats`` beats from
   ``rd_req_addr``. The master splits it into bursts of at most 16 beats that
   never cross 4 KB and returns the beats in order on ``rd_rsp_*`` with

@@ -150,7 +150,11 @@ module hbd_recorder #(
   reg stg_tail_q;
   reg [WORD_K_W-1:0] wr_k_q;
 
-  wire [16:0] ring_gap = {1'b0, reg_ring_rd} + {1'b0, ~ring_wr_q};  // rd - wr - 1 + 2^16
+  // The register block clears RING_RD at the write edge of RING_BASE or
+  // RING_SIZE and pulses reg_ring_cfg_wr in the next cycle, so the write
+  // pointer reads as 0 during the pulse too.
+  wire [15:0] ring_wr_now = reg_ring_cfg_wr ? 16'd0 : ring_wr_q;
+  wire [16:0] ring_gap = {1'b0, reg_ring_rd} + {1'b0, ~ring_wr_now};  // rd - wr - 1 + 2^16
   wire [15:0] ring_space = ring_gap[16] ? ring_gap[15:0] : (ring_gap[15:0] + reg_ring_size);
   wire ring_room = (reg_ring_size != 16'd0) & (ring_space > {{(16 - OCC_W) {1'b0}}, occ_q});
   wire buf_room = (occ_q != OCC_FULL);
@@ -358,7 +362,7 @@ module hbd_recorder #(
   always @(posedge clk) begin
     if (ax_start) begin
       rd_base_q <= head_base;
-      awaddr_q  <= {reg_ring_base[31:8] + {8'd0, ring_wr_q}, 8'd0};
+      awaddr_q  <= {reg_ring_base[31:8] + {8'd0, ring_wr_now}, 8'd0};
     end
   end
 
@@ -395,7 +399,7 @@ module hbd_recorder #(
     end
   end
 
-  assign rec_ring_wr = ring_wr_q;
+  assign rec_ring_wr = ring_wr_now;
   assign rec_free    = OCC_FULL - occ_q;
   assign rec_busy    = (occ_q != {OCC_W{1'b0}}) | (used_q != {OCC_W{1'b0}});
 

@@ -302,14 +302,22 @@ module hbd_regs_control #(
     end
   end
 
-  // A new request written at the edge that also ends its clear stays set.
+  // The clear comes one cycle after the start of frame that took the swap.
+  // A request written at the edge that ends the take cycle, or at the edge
+  // that ends the clear, is a new one and stays set.
+  reg swap_again_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      swap_pend_q <= 1'b0;
-    end else if (ctrl_bits[CTRL_SWAP]) begin
-      swap_pend_q <= 1'b1;
-    end else if (ms_swap_taken) begin
-      swap_pend_q <= 1'b0;
+      swap_pend_q  <= 1'b0;
+      swap_again_q <= 1'b0;
+    end else begin
+      swap_again_q <= ctrl_bits[CTRL_SWAP];
+      if (ctrl_bits[CTRL_SWAP]) begin
+        swap_pend_q <= 1'b1;
+      end else if (ms_swap_taken && !swap_again_q) begin
+        swap_pend_q <= 1'b0;
+      end
     end
   end
 
@@ -323,8 +331,9 @@ module hbd_regs_control #(
     end
   end
 
-  // The read pointer clears at the write edge and the recorder's write
-  // pointer one cycle later, with the configuration pulse.
+  // The read pointer clears at the write edge. The recorder clears its write
+  // pointer with the configuration pulse one cycle later and reads it as 0
+  // during the pulse.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_rd_q <= 16'd0;

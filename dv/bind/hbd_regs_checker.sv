@@ -149,9 +149,15 @@ module hbd_regs_checker #(
   a_swap_set :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_bits[CTRL_SWAP] |=> reg_swap_pend);
 
+  // The clear follows the take by one cycle, so a request written at the
+  // edge between the two is a new one.
   a_swap_cleared :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ms_swap_taken && !ctrl_bits[CTRL_SWAP] |=> !reg_swap_pend);
+      !ctrl_bits[CTRL_SWAP] ##1 ms_swap_taken && !ctrl_bits[CTRL_SWAP] |=> !reg_swap_pend);
+
+  a_swap_again :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_bits[CTRL_SWAP] ##1 ms_swap_taken |=> reg_swap_pend);
 
 endmodule
 

@@ -877,6 +877,23 @@ module tb_regs #(
     ms_swap_taken = 1'b1;
     idle(1);
     ms_swap_taken = 1'b0;
+    // A swap written at the edge that ends the start-of-frame cycle is a new
+    // request, so the clear one cycle later leaves it pending.
+    wr(HBD_REG_CTRL, 32'(1 << HBD_CTRL_SWAP));
+    fork
+      wr(HBD_REG_CTRL, 32'(1 << HBD_CTRL_SWAP));
+      begin
+        repeat (2) @(negedge clk);
+        ms_swap_taken = 1'b1;
+        @(negedge clk);
+        ms_swap_taken = 1'b0;
+      end
+    join
+    check(swap_pend, "a swap written one cycle ahead of the clear stays pending");
+    ms_swap_taken = 1'b1;
+    idle(1);
+    ms_swap_taken = 1'b0;
+    check(!swap_pend, "the later clear takes the request");
     // ring configuration writes pulse and clear RING_RD
     wr(HBD_REG_RING_RD, 32'd17);
     expect_rd(HBD_REG_RING_RD, 32'd17, "RING_RD");
