@@ -270,7 +270,7 @@ the ingress, model store, scrubber and scorer out of one combinational path.
    * - record buffer
      - two 54 x 128 halves (9 records of 12 stored beats, even and odd beats apart)
      - 2
-     - fakeregfile 128x64 tiles
+     - two fakeregfile 64x64 per half
    * - band accumulators
      - 8 x about 600 bits
      - 1
