@@ -118,3 +118,34 @@ loader's end against a swap, and scrub accesses against load starts.
      - medium
      - The scrubber keeps a rewrite flag and bank for each queued request and counts a correction only when ``mnt_req_done`` shows its write made in a bank that is still scrubbed and does not start loading in that cycle. The write still reaches the memory, always ahead of the loader's first write, which writes the word again, so the loaded image is unchanged.
      - Model-store unit test (phases that hold the rewrite's level across a load start, free it in the cycle the load starts, and empty the READY bank between the rewrite's take and its write). Checker assertion ``a_scrub_port_count`` and proof property ``i_scrub_port``.
+
+Release review
+--------------
+
+The control units (recorder, injector, register block, top and wrappers)
+were read again before the release against the specification, with cases
+of commands and events that meet in one cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - 18
+     - A pending swap is taken by a tuser beat at edge e and ``CTRL.SWAP`` is written again at e + 1. The model store clears the pending bit one cycle after the take, so the new request is lost, and the bank loaded next never becomes LIVE.
+     - medium
+     - The register block remembers a ``CTRL.SWAP`` written in the take cycle and keeps the pending bit through the clear.
+     - Top-level test ``edge_swap_again``. Register unit test and checker assertions ``a_swap_cleared`` and ``a_swap_again``.
+   * - 19
+     - ``RING_SIZE`` or ``RING_BASE`` is written at edge w. ``RING_RD`` clears at w but the recorder's write pointer only at w + 1, so a ``RING_WR`` read right behind the write returns the old pointer, and a record made at w + 1 with the old pointer one below the new size is dropped as overflow into an empty ring.
+     - low
+     - The recorder reads its write pointer as 0 while the configuration pulse is high, for ``RING_WR``, for the room check and for the burst address.
+     - Top-level test ``edge_ring_config``. Recorder unit test (a record in the cycle of the configuration pulse).
+   * - 20
+     - A STATUS read in the APB access right behind ``CTRL.HIST_CLR``, ``CTRL.LOAD`` or an accepted ``CTRL.INJECT`` shows ``HIST_PEND``, ``LOAD_BUSY`` and ``INJ_ACTIVE`` clear and the load target in its old state, because the commands act one cycle after their write edge.
+     - low
+     - Not fixed. It is listed under Known issues in the README.
+     - Top-level test ``edge_status_commands``, a known failure.

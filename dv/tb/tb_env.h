@@ -207,6 +207,7 @@ void test_reset_release();
 void test_edge_swap();
 void test_edge_swap_again();
 void test_edge_ring_config();
+void test_edge_status_commands();
 void test_edge_trigger();
 void test_edge_counters();
 void test_edge_irq_beats();

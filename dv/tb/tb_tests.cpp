@@ -1187,6 +1187,7 @@ struct Registrar {
     register_test("edge_swap", 2000000, test_edge_swap);
     register_test("edge_swap_again", 2000000, test_edge_swap_again);
     register_test("edge_ring_config", 2000000, test_edge_ring_config);
+    register_test("edge_status_commands", 2000000, test_edge_status_commands);
     register_test("edge_trigger", 2000000, test_edge_trigger);
     register_test("edge_counters", 2000000, test_edge_counters);
     register_test("edge_irq_beats", 2000000, test_edge_irq_beats);

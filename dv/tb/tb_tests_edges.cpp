@@ -518,4 +518,48 @@ void test_edge_ring_config() {
   closing_checks();
 }
 
+// STATUS RIGHT BEHIND A COMMAND
+// CTRL.HIST_CLR, CTRL.LOAD and an accepted CTRL.INJECT take effect at their
+// write edge, so STATUS read in the APB access right behind the write shows
+// HIST_PEND, LOAD_BUSY with the target bank LOADING, and INJ_ACTIVE. The
+// reads are not compared with the model, whose REC_BUSY runs ahead of the
+// block during an injection, and the named bits are checked instead.
+void test_edge_status_commands() {
+  const Case &c = load_case(case_name("main256"));
+  bring_up();
+  start_case(c, c.ens[0]);
+  settle();
+  drain(200000);
+
+  // history reset request, no frame in progress
+  wr_async(HBD_REG_CTRL, HBD_BIT(HBD_CTRL_HIST_CLR));
+  uint32_t status = rd_raw(HBD_REG_STATUS);
+  check(status & HBD_BIT(HBD_STAT_HIST_PEND), "STATUS 0x%08x right after CTRL.HIST_CLR: HIST_PEND clear", status);
+  rd(HBD_REG_STATUS);
+
+  // load into bank 1, which is not LIVE
+  mem_put(kImageB, c.ens[1].image);
+  wr(HBD_REG_MODEL_ADDR, kImageB);
+  wr(HBD_REG_MODEL_LEN, (uint32_t)c.ens[1].image.size());
+  wr_async(HBD_REG_CTRL, HBD_BIT(HBD_CTRL_LOAD));
+  status = rd_raw(HBD_REG_STATUS);
+  check(status & HBD_BIT(HBD_STAT_LOAD_BUSY), "STATUS 0x%08x right after CTRL.LOAD: LOAD_BUSY clear", status);
+  check(((status >> HBD_STAT_BANK1_LSB) & 7u) == 1u, "STATUS 0x%08x right after CTRL.LOAD: bank 1 not LOADING",
+        status);
+  wait_load();
+
+  // injection of one frame
+  mem_put(kInject, c.inject);
+  wr(HBD_REG_INJ_ADDR, kInject);
+  wr(HBD_REG_INJ_FRAMES, 1);
+  wr(HBD_REG_INJ_TILES, 4);
+  wr_async(HBD_REG_CTRL, HBD_BIT(HBD_CTRL_INJECT));
+  status = rd_raw(HBD_REG_STATUS);
+  check(status & HBD_BIT(HBD_STAT_INJ_ACTIVE), "STATUS 0x%08x right after CTRL.INJECT: INJ_ACTIVE clear", status);
+  wait_inject(400000);
+
+  send_frame(c.frames[1], traffic());
+  closing_checks();
+}
+
 }  // namespace tb

@@ -427,4 +427,14 @@ found by a test, a probe or by reasoning.
   reuse, so the signal could reach an unrelated process (found by reasoning).
 - `review_no_model` relies on the testbench's random initial state reaching
   the lane memories, which is not visible at the ports.
-
+- STATUS shows a command's effect one edge late. `CTRL.HIST_CLR`,
+  `CTRL.LOAD` and an accepted `CTRL.INJECT` act through one-cycle pulses
+  after their write edge, and the APB read data is taken in the setup phase,
+  so a STATUS read in the access right behind the write still shows
+  `HIST_PEND`, `LOAD_BUSY` and `INJ_ACTIVE` clear and the load's target bank
+  in its old state. The specification has every write take effect at its
+  edge. Software that polls `LOAD_BUSY` right after `CTRL.LOAD` can take the
+  load as finished. `edge_status_commands` (small and default builds) fails
+  on these reads and is listed in `dv/known_failures.txt`. The fix needs
+  either the pulses ORed into STATUS, with the model store's next bank
+  state for the target, or a stated one-edge delay in the specification.
