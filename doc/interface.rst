@@ -521,6 +521,8 @@ when it hits and is valid, and as a miss otherwise. The frame triggers when
 it hits, it is valid and at least k of the last n entries, its own included,
 are hits. Only accepted pixel frames drive ``trigger_o``. Injected frames are
 decided the same way, and their trigger flag appears in the record only.
+The entries of the last 16 decided frames are kept whatever n is, so a frame
+whose set raises n counts entries of frames decided under the smaller n.
 
 The trigger unit times each accepted pixel frame from its last beat. It
 keeps that frame's number and takes a decision only when it is a pixel
@@ -572,8 +574,8 @@ RETIRING (4), shown in ``STATUS``. Both are EMPTY after reset.
   the pending bit clears and ``IRQ_SWAP`` is raised. A RETIRING bank becomes
   EMPTY once no frame holds it.
 - A frame holds the bank that was LIVE at its start from that start until its
-  decision is made or it is discarded. Every frame is scored under exactly
-  one model.
+  last tree evaluation has ended, a few cycles before its decision, or until
+  it is discarded. Every frame is scored under exactly one model.
 - ``MODEL_IDn`` reads the model ID of a READY, LIVE or RETIRING bank and 0
   while the bank is EMPTY or LOADING.
 
@@ -865,7 +867,13 @@ Registers are 32 bits at the offsets below. Unlisted bits read 0 and ignore
 writes. An access to an unlisted offset, or a write to a read-only register,
 completes with ``PSLVERR`` and has no effect (reads return 0). A read returns
 the value the register holds in the setup phase of the access, so a read that
-completes at edge a does not see a change made at edge a - 1. The C header
+completes at edge a does not see a change made at edge a - 1. The commands
+``CTRL.HIST_CLR``, ``CTRL.LOAD`` and ``CTRL.INJECT`` reach their units one
+cycle after the write edge, so ``STATUS`` (``HIST_PEND``, ``LOAD_BUSY``, the
+target bank's state, ``INJ_ACTIVE``), ``LOAD_STATUS`` and ``INJ_STATUS`` show
+a command from the edge after its write edge. A read in the access right
+behind the command's write still shows the state before the command, and
+software that polls for the command's effect ignores that first read. The C header
 ``sw/hbd_regs.h`` gives every offset, the position and width of every field
 in a register with several fields, and the codes of the bank states and load
 causes.

@@ -1,10 +1,11 @@
 #!/bin/sh
 # Builds and runs the scorer unit testbench from the repository root at
-# depths 4 to 8 and 4, 8 and 16 lanes. The builds are compiled in parallel.
+# depths 4 to 8 and 4, 8 and 16 lanes, down to 4 slots a tile at depth 8. The
+# builds are compiled in parallel.
 # Each prints its own "N passed, M failed" line and the last line sums them.
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 cd "$root"
-builds="4:64:4 16:256:6 4:512:8 16:64:5 8:128:7"
+builds="4:64:4 16:256:6 4:512:8 16:64:5 8:128:7 16:64:8"
 
 build_one() {
   lanes=${1%%:*}

@@ -441,4 +441,16 @@ found by a test, a probe or by reasoning.
   reuse, so the signal could reach an unrelated process (found by reasoning).
 - `review_no_model` relies on the testbench's random initial state reaching
   the lane memories, which is not visible at the ports.
-
+- STATUS shows a command's effect one edge after the command's write edge.
+  `CTRL.HIST_CLR`, `CTRL.LOAD` and an accepted `CTRL.INJECT` act through
+  one-cycle pulses after their write edge, and the APB read data is taken in
+  the setup phase, so a STATUS read in the access right behind the write
+  still shows `HIST_PEND`, `LOAD_BUSY` and `INJ_ACTIVE` clear and the load's
+  target bank in its old state. `edge_status_commands` first expected the
+  effect in that read and failed at the small and default builds. The
+  specification now states the delay (specification, Registers), and the
+  test checks that the first read shows the old state and the next one the
+  new state. Software that polls `LOAD_BUSY` must ignore the first read
+  behind `CTRL.LOAD`, or it can take the load as finished. Showing the
+  command at once would need the pulses ORed into STATUS and the model
+  store's next state for the target bank, which was not built.
