@@ -1243,7 +1243,7 @@ below means that edge is also the one that transfers the named beat.
    * - ``CTRL.SWAP`` on a frame's last beat
      - The swap is only taken at a start of frame, so it is taken by the next frame (pixel or injected) if a bank is READY then.
    * - ``CTRL.SWAP`` and a ``tuser`` beat
-     - Taken by that frame when written at or before the edge of the beat and a bank is READY.
+     - Taken by that frame when written at or before the edge of the beat and a bank is READY. One written later is a new request and stays pending, even when that frame took an earlier swap.
    * - ``CTRL.LOAD`` and a ``tuser`` beat with a swap pending
      - The swap is resolved first. The load then targets the bank that is not LIVE after it, which is the old LIVE bank, now RETIRING, and the load waits until no frame holds it.
    * - ``CTRL.INJECT`` and a ``tuser`` beat

@@ -441,6 +441,18 @@ found by a test, a probe or by reasoning.
   reuse, so the signal could reach an unrelated process (found by reasoning).
 - `review_no_model` relies on the testbench's random initial state reaching
   the lane memories, which is not visible at the ports.
+- A reset of the block alone while read bursts are outstanding leaves the
+  read master with no record of them, so `m_axi_rready` stays low for their
+  beats and a slave that was not reset with the block stalls the next load.
+  The specification does not say that the AXI slaves are reset with the
+  block, and the testbench always resets its memory models with it (found by
+  reasoning).
+- The loader reads `ECC_INJ` and `ECC_INJ_WORD` when it writes the word,
+  while the model takes them at the `CTRL.LOAD` command, so the two differ
+  if software changes them during a load. `ECC_INJ.ARM` is cleared one cycle
+  after the faulted word is written, so an `ECC_INJ` write at that edge is
+  lost. Neither moment is fixed at the ports, and no test writes `ECC_INJ`
+  during a load (found by reasoning).
 - STATUS shows a command's effect one edge after the command's write edge.
   `CTRL.HIST_CLR`, `CTRL.LOAD` and an accepted `CTRL.INJECT` act through
   one-cycle pulses after their write edge, and the APB read data is taken in
