@@ -1,11 +1,13 @@
 #!/bin/sh
 # Builds and runs the ingress and moments unit testbench from the repository root,
-# at the default build, at TILE_MAX 1024 and at the small build.
+# at the default build, at TILE_MAX 1024 and at the small build. The default
+# scenarios also run at TILE_MAX 1024.
 set -e
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 cd "$root"
 
 BUILDS="default large small"
+RUNS="default:default large:large large:default small:small"
 
 params() {
   case $1 in
@@ -44,7 +46,9 @@ done
 
 total_passed=0
 total_failed=0
-for name in $BUILDS; do
+for run in $RUNS; do
+  name=${run%%:*}
+  suite=${run#*:}
   build="$root/build/pixel/$name"
   if [ ! -x "$build/obj/tb_moments" ]; then
     cat "$build/build.log"
@@ -52,10 +56,14 @@ for name in $BUILDS; do
     total_failed=$((total_failed + 1))
     continue
   fi
-  "$build/obj/tb_moments" +suite=$name +verilator+seed+1 +verilator+rand+reset+2 \
-    +verilator+error+limit+1000 +verilator+quiet > "$build/run.log" 2>&1 || true
-  grep -v -E '^[0-9]+ passed, [0-9]+ failed$' "$build/run.log" | sed "s/^/$name: /"
-  line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$build/run.log" | tail -n 1)
+  if [ "$suite" != "$name" ]; then
+    name="$name $suite"
+  fi
+  log="$build/run_$suite.log"
+  "$build/obj/tb_moments" +suite=$suite +verilator+seed+1 +verilator+rand+reset+2 \
+    +verilator+error+limit+1000 +verilator+quiet > "$log" 2>&1 || true
+  grep -v -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | sed "s/^/$name: /"
+  line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
   if [ -z "$line" ]; then
     echo "$name: no result line"
     total_failed=$((total_failed + 1))
@@ -67,7 +75,7 @@ for name in $BUILDS; do
   total_passed=$((total_passed + p))
   total_failed=$((total_failed + f))
   # an assertion failure is counted even when every model check passed
-  if grep -q -E '%Error|%Fatal|Assertion failed' "$build/run.log"; then
+  if grep -q -E '%Error|%Fatal|Assertion failed' "$log"; then
     total_failed=$((total_failed + 1))
   fi
 done
