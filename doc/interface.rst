@@ -606,7 +606,8 @@ interval from 1, and a pass over S scrubbed banks takes S * W * ``SCRUB_INT``
 cycles (3,968 cycles for both banks at the small build and an interval of 1).
 
 The walk starts at word 0 of bank 0 after reset and keeps its place while
-``SCRUB_INT`` is 0. Until the scrubber's first read it therefore waits at word
+``SCRUB_INT`` is 0, except that it moves to the other bank when its own bank
+stops being scrubbed. Until the scrubber's first read it therefore waits at word
 0 of a scrubbed bank, and that word is the first one read. Tree evaluations
 and loader writes are not timed at the ports, so while they run the schedule
 is bounded rather than fixed:
@@ -629,8 +630,9 @@ is bounded rather than fixed:
   pass, no sooner than W * ``SCRUB_INT`` cycles after its previous find.
 
 A correctable word is rewritten with its corrected code word. The rewrite goes
-ahead of the scrubber's next read and is made 7 cycles after the read when no
-tree evaluation, loader write or ``CTRL.LOAD`` meets it. It delays the reads
+ahead of the scrubber's next read and is made at the memory 7 cycles after
+the word was read there, when no tree evaluation, loader write or
+``CTRL.LOAD`` meets it. It delays the reads
 after it by at most one cycle. The word is counted in ``CNT_ECC_CORR`` when the
 rewrite is made at the memory, which is 2 cycles after the queue takes it
 when no tree evaluation holds the queue.
