@@ -606,8 +606,8 @@ interval from 1, and a pass over S scrubbed banks takes S * W * ``SCRUB_INT``
 cycles (3,968 cycles for both banks at the small build and an interval of 1).
 
 The walk starts at word 0 of bank 0 after reset and keeps its place while
-``SCRUB_INT`` is 0, except that it moves to the other bank when its own bank
-stops being scrubbed. Until the scrubber's first read it therefore waits at word
+``SCRUB_INT`` is 0, except that it moves to word 0 of the other bank whenever
+its own bank is not scrubbed. Until the scrubber's first read it therefore waits at word
 0 of a scrubbed bank, and that word is the first one read. Tree evaluations
 and loader writes are not timed at the ports, so while they run the schedule
 is bounded rather than fixed:
