@@ -264,12 +264,14 @@ static void load_command(hbd_ref_t *r) {
     ref_count(r, K_LOADS_ERR);
     ref_irq(r, HBD_IRQ_LOAD_ERR);
     r->load_status = (r->load_status & ~0xFu) | 7u;
-    r->load_status_mask = 0xFu;   /* the refused command names no bank */
+    r->load_status_mask = 0x1FFu;   /* the bank stays that of the last accepted command */
     r->load_causes = 1 << 7;
     return;
   }
   r->load_busy = 1;
   r->load_target = target;
+  r->load_status = (r->load_status & ~(1u << HBD_LOAD_BANK_BIT)) | (uint32_t)target << HBD_LOAD_BANK_BIT;
+  r->load_status_mask |= 1u << HBD_LOAD_BANK_BIT;
   r->load_armed = (r->ecc_inj >> HBD_ECC_INJ_ARM) & 1u;
   if (r->load_armed) {
     uint64_t a = 1ull << (r->ecc_inj & 63u);

@@ -16,11 +16,14 @@ port_pprot port_axi \
 rules_load_order rules_winner_tie rules_dlog_clamp rules_reset_set \
 rules_ring_rd rules_inject_edge rules_inject_handover rules_ready_find \
 errors_load_read errors_inject_read errors_write errors_stream errors_registers errors_image \
-errors_ecc errors_reset"
+errors_ecc errors_reset \
+rules2_read_edge rules2_apply_inject rules2_ctrl_bits rules2_status_behind rules2_load_busy \
+rules2_write_response rules2_frame_length"
 # The middle and large builds run a short set, which covers their parameters
 # at the top level without repeating every case of the default build.
 case $build in
-  middle | large) ci_tests="main reset glitch rate records_hold" ;;
+  middle) ci_tests="main reset glitch rate records_hold" ;;
+  large) ci_tests="main reset glitch rate records_hold rules2_frame_length" ;;
 esac
 if [ "${1:-}" = --list ]; then
   echo "$ci_tests"

@@ -26,6 +26,16 @@ void test_rules_inject_handover();
 void test_rules_ready_find();
 }
 
+namespace tb_rules2 {
+void test_rules2_read_edge();
+void test_rules2_apply_inject();
+void test_rules2_ctrl_bits();
+void test_rules2_status_behind();
+void test_rules2_load_busy();
+void test_rules2_write_response();
+void test_rules2_frame_length();
+}
+
 namespace tb_errors {
 void test_errors_load_read();
 void test_errors_inject_read();
@@ -1213,6 +1223,13 @@ struct Registrar {
     register_test("rules_inject_edge", 3000000, tb_rules::test_rules_inject_edge);
     register_test("rules_inject_handover", 2000000, tb_rules::test_rules_inject_handover);
     register_test("rules_ready_find", 8000000, tb_rules::test_rules_ready_find);
+    register_test("rules2_read_edge", 2000000, tb_rules2::test_rules2_read_edge);
+    register_test("rules2_apply_inject", 3000000, tb_rules2::test_rules2_apply_inject);
+    register_test("rules2_ctrl_bits", 4000000, tb_rules2::test_rules2_ctrl_bits);
+    register_test("rules2_status_behind", 3000000, tb_rules2::test_rules2_status_behind);
+    register_test("rules2_load_busy", 6000000, tb_rules2::test_rules2_load_busy);
+    register_test("rules2_write_response", 4000000, tb_rules2::test_rules2_write_response);
+    register_test("rules2_frame_length", 3000000, tb_rules2::test_rules2_frame_length);
     register_test("errors_load_read", 8000000, tb_errors::test_errors_load_read);
     register_test("errors_inject_read", 8000000, tb_errors::test_errors_inject_read);
     register_test("errors_write", 6000000, tb_errors::test_errors_write);
