@@ -402,9 +402,12 @@ found by a test, a probe or by reasoning.
 - A read of the specification against the top-level suite listed 195 rules
   that a top-level test can check, 21 of them then checked by no top-level
   test. The `rules_*`, `edge_*`, `port_*` and `reset_edges` tests now check
-  13 of those. Still unchecked at the top level are the valid-set rule
-  W * H / 4 > L (it cannot be broken at the default and small builds, whose
-  L is below the smallest frame), the exact scrub read spacing and a scrub
+  13 of those, and `rules2_frame_length` checks the valid-set rule
+  W * H / 4 > L. That rule can be broken only at the large build (L =
+  1,291), because the smallest frame has 1,024 beats, so the test refuses
+  64 x 64 and 64 x 80 there and takes 68 x 76 (1,292 beats), while at the
+  other builds every size is taken. Still unchecked at the top level are
+  the exact scrub read spacing and a scrub
   rewrite dropped by a load start (neither is timed from the ports), late
   decisions and `CNT_CLR` clearing `STATUS.TRIG_LATE` (no stimulus makes a
   decision late), and counter wrap and 32-bit frame numbers (2^32 events).
@@ -466,3 +469,29 @@ found by a test, a probe or by reasoning.
   behind `CTRL.LOAD`, or it can take the load as finished. Showing the
   command at once would need the pulses ORed into STATUS and the model
   store's next state for the target bank, which was not built.
+- The `rules2_*` tests check rules added in a later read of the
+  specification. Two of those rules are still checked by no top-level test:
+  a bank that becomes READY in the cycle in which a frame start resolves a
+  pending swap (specification, Requests that meet), and a dropped pixel
+  frame and an injected frame starting in one cycle (specification,
+  Registers). Neither the cycle in which a frame start resolves a swap nor
+  the start of an injected frame is timed at the ports. The rule that the
+  last 16 persistence entries are kept whatever n is was already checked by
+  `spec_persist`, whose k = 4, n = 16 step triggers only by counting frames
+  decided under n = 3.
+- `rules2_load_busy` and `rules2_write_response` place a command or a write
+  response from an edge they measure at the ports on an earlier repeat of
+  the same stimulus (the end of a load, the making edge of a record that
+  finds the buffer full), so they rely on that timing repeating exactly
+  under a steady bus. `rules2_apply_inject` and the RETIRING step of
+  `rules2_load_busy` read STATUS within about 15 edges of a frame's last
+  beat and rely on that frame not being decided yet. Each checks this
+  through `CNT_DECIDED` and fails when it does not hold.
+- The testbench compares a read with the model's state at the edge that
+  completes the read, one edge later than the setup phase whose value the
+  read returns (specification, Registers). A compared read one edge after
+  an update would therefore expect the new value. The tests that read such
+  edges use uncompared reads and check them against the specification's
+  values instead. The model also decides a pixel frame at its last beat and
+  runs an injection at once, so STATUS and counters read within the
+  pipeline's delay are not compared with it.
