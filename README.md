@@ -495,3 +495,41 @@ found by a test, a probe or by reasoning.
   values instead. The model also decides a pixel frame at its last beat and
   runs an injection at once, so STATUS and counters read within the
   pipeline's delay are not compared with it.
+- A release read of every unit against the specification worked through
+  meeting requests, full queues, errors, resets and the tested parameter
+  ranges (design review, Release review). It found the lost swap request and
+  the late ring write pointer, both fixed, and the STATUS delay above. It
+  also listed these weaknesses, found by reasoning and not shown by a test:
+  - The tree lanes' context FIFO (4 entries), frame FIFO (4) and vector FIFO
+    (2) and the feature engine's control FIFO (2) are large enough only
+    because tiles are at least 16 cycles apart and a tile has at least 4
+    slots (W and T at least 64). This is asserted in simulation
+    (`a_ctx_room`, `a_frame_room`, `a_vec_room`, `a_slots_min`,
+    `a_ctrl_room`) and proved nowhere. No top-level build runs 8, 32 or 64
+    slots per tile, and the lane unit test runs 4 slots at depth 8 only in
+    one build (`make test`, lane).
+  - During a long feature injection with 16 or more slots per tile, the
+    lane memories are busy in almost every cycle, and loader writes and
+    scrub accesses get only the gaps at frame tokens. A load started then
+    can take far longer than usual. It is not a hang, because the injection
+    ends, and nothing measures it.
+  - The ingress line checks rely on the live set arriving exactly two
+    cycles after its request (`a_ctx_answer` in simulation only). The
+    history keeps stale RAM data in its previous-entry registers for a tile
+    with no history, which every use masks with `hist_none`.
+  - Timing is shown at the default parameters only. At TILE_MAX 1024 the
+    moment accumulator halves grow from 26 to 28 bits (the accumulator has
+    219 ps of setup slack after layout at the default build), and the
+    divider grows to 94/93 bits.
+  - A write of `ECC_INJ` with a partial byte strobe merges the read value
+    of `ARM`, so a write at the edge where the fault is written can re-arm
+    it. A `RING_RD` value at or above `RING_SIZE`, and a change of
+    `RING_BASE` or `RING_SIZE` while `REC_BUSY` is 1, have no specified
+    outcome. `REC_BUSY` and the nine-record rule of the specification are
+    loosely tied, so STATUS reads during an injection are not compared with
+    the model in full.
+  - The RAM wrappers' write-buffer valid flag and macro output flag are not
+    reset, which matters only before the first clock edge.
+  - The pixel-path unit test's stimulus and the feature unit test's
+    stimulus do not change with the simulator seed, and the six feature
+    mutants are judged at the default build of the feature unit test only.
