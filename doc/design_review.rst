@@ -127,9 +127,12 @@ loader's end against a swap, and scrub accesses against load starts.
 Release review
 --------------
 
-The control units (recorder, injector, register block, top and wrappers)
-were read again before the release against the specification, with cases
-of commands and events that meet in one cycle.
+Every unit was read again before the release against the specification,
+in four groups (model store path, scoring path, pixel path, control units),
+with cases of commands and events that meet in one cycle, full queues,
+errors and resets in mid-operation. The faults below were all found in the
+control units. The three other groups found none, and their weaknesses are
+listed under Known issues in the README.
 
 .. list-table::
    :header-rows: 1
