@@ -114,11 +114,12 @@ runtime_error() {
   find "$dir/build" \( -name 'run*.log' -o -name 'sim.log' \) -exec grep -l -E '\[[0-9]+\] %(Error|Fatal)' {} + 2>/dev/null | grep -q . ||
     grep -q -E '\[[0-9]+\] %(Error|Fatal)' "$log"
 }
+export -f runtime_error
 
 # One job: NAME KIND (base, mutant or proof), with the row id for the last two.
 job() {
   local name=$1 kind=$2 id=${3:-} dir=$out/run/$1 log=$out/logs/$1.log
-  local begin rc at=- verdict cmd proof pid early
+  local begin rc at=- verdict cmd proof
   begin=$(date +%s)
   cp -a "$out/src" "$dir"
   if [ "$kind" = base ]; then
@@ -145,25 +146,31 @@ job() {
       verdict=proof-failed
     fi
   else
-    (cd "$dir" && exec timeout "$limit" bash -c "$cmd" </dev/null) >"$log" 2>&1 &
-    pid=$!
-    early=0
-    while kill -0 "$pid" 2>/dev/null; do
-      sleep 2
-      if [ "$kind" = mutant ] && runtime_error "$dir" "$log"; then
-        early=1
-        kill -TERM "$pid" 2>/dev/null
-        break
+    # timeout(1) puts the test in a process group of its own. A mutant's
+    # watcher runs inside that group and stops it with kill 0, so no signal is
+    # ever sent to a process number that may have been freed and reused.
+    { (cd "$dir" && exec timeout "$limit" bash -c '
+      if [ "$1" = mutant ]; then
+        while [ ! -e "$2/.test_done" ]; do
+          sleep 2
+          if runtime_error "$2" "$3"; then
+            : >"$2/.test_stopped"
+            kill -TERM 0
+          fi
+        done &
       fi
-    done
-    wait "$pid"
+      bash -c "$0" </dev/null
+      rc=$?
+      : >"$2/.test_done"
+      wait
+      exit $rc' "$cmd" "$kind" "$root/$dir" "$root/$log" </dev/null); } >"$log" 2>&1
     rc=$?
     if [ "$kind" = base ]; then
       verdict=unclean
       if [ "$(judge "$dir" "$log" "$rc")" = survived ] && ! runtime_error "$dir" "$log"; then
         verdict=clean
       fi
-    elif [ $early = 1 ]; then
+    elif [ -e "$dir/.test_stopped" ]; then
       echo "stopped after the first runtime error" >>"$log"
       verdict=killed
     else

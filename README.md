@@ -422,9 +422,12 @@ found by a test, a probe or by reasoning.
 - The SymbiYosys tasks have wall-clock limits (300 s), and on a heavily
   loaded machine `trigger:reach_pulse_small` and `model_store:cover` have run
   past them, which fails `make formal`.
-- The mutation runner stops a job early by signalling its process number
-  after a 2 s poll. A job that ends in that gap leaves the number free for
-  reuse, so the signal could reach an unrelated process (found by reasoning).
+- A mutant's test is stopped at its first runtime error by a watcher inside
+  the process group that timeout(1) makes for the test, so the runner never
+  signals a process number. A process that the test moves to a group of its
+  own is not stopped and runs to its end. The simulations of `dv/tb/run.sh`
+  run under their own timeout(1) and are such processes, and no row uses
+  that script now (found by reasoning).
 - `review_no_model` relies on the testbench's random initial state reaching
   the lane memories, which is not visible at the ports.
 
