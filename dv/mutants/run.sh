@@ -136,11 +136,13 @@ job() {
   if [ "$kind" = proof ]; then
     # The proof compares the snapshot's file (gold) with the mutated copy (gate).
     proof=${mark[$id]#equivalent }
+    proof=${proof%%:*}
     mkdir -p "$dir/build/mutants/gold/$(dirname "${file[$id]}")"
     cp "$out/src/${file[$id]}" "$dir/build/mutants/gold/${file[$id]}"
-    (cd "$dir" && timeout "$limit" eqy -f "$proof" -d "build/mutants/eqy" </dev/null) >"$log" 2>&1
+    (cd "$dir/$(dirname "$proof")" &&
+      timeout "$limit" sby -f --prefix "$root/$dir/build/mutants/proof" "$(basename "$proof")" </dev/null) >"$log" 2>&1
     rc=$?
-    if [ "$rc" -eq 0 ] && grep -q 'Successfully proved designs equivalent' "$log"; then
+    if [ "$rc" -eq 0 ] && grep -q 'DONE (PASS, rc=0)' "$log" && ! grep -q 'DONE (\(UNKNOWN\|FAIL\|ERROR\|TIMEOUT\)' "$log"; then
       verdict=equivalent
     else
       verdict=proof-failed
@@ -266,7 +268,10 @@ for id in "${ids[@]}"; do
       killed=$((killed + 1))
       passed=$((passed + 1))
       ;;
-    equivalent) equivalent=$((equivalent + 1)) ;;
+    equivalent)
+      equivalent=$((equivalent + 1))
+      passed=$((passed + 1))
+      ;;
     survived)
       if [[ "${mark[$id]}" == "waived: "?* ]]; then
         verdict=waived

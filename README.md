@@ -139,6 +139,7 @@ development machine.
 | scrub pass time | 2 x W x SCRUB_INT cycles at intervals 1, 2 and 8 | one word every SCRUB_INT cycles | `make test` (model_store) |
 | code coverage | 100.0 % of 3,514 lines and 99.9 % of 2,071 branches (3 not reached), 13 exclusions with reasons, every cover point hit | 90 % of lines and of branches | `make coverage` |
 | mutation campaign | 29 of 30 killed, 1 waived (m14), none survived | a survivor gets a test, at most two waived | `make mutants` |
+| m12 on its own injector unit test and m14 proved equivalent at the small and default builds, after that campaign | m12 killed, m14 equivalent (2 passed, 0 failed, 261 s wall) | a survivor gets a test or a proof | `dv/mutants/run.sh m12 m14` |
 | `make ci` wall time | 51 minutes on a clean clone with a cold compiler cache, with a full synthesis and five layouts sharing the machine (8,247,901 checks passed, 53 top-level tests each at the default and small builds, 30 proofs) | about 30 minutes | `.ci/run` |
 
 ## Synthesis
@@ -287,10 +288,15 @@ found by a test, a probe or by reasoning.
   testbenches or the injector unit test, so the injector arms that only a
   build slower than 16 slots per tile reaches are measured in no coverage run
   (the injector unit test reaches and checks them).
-- Mutant m14 in `hbd_moments` is waived as equivalent by reasoning. eqy at the
-  small build did not finish in 20 minutes, and the isolated partition failed
-  at its base case because its inputs are free at the partition boundary. mcy
-  was not tried.
+- Mutant m14 in `hbd_moments` is proved equivalent with SymbiYosys
+  (`dv/mutants/m14.sby`), not with eqy or mcy. eqy at the small build did not
+  finish in 20 minutes, and its partition around `sof_sent_q` failed at the
+  base case because its inputs are free at the partition boundary. The proof
+  puts the ingress ahead of the unit and holds the live geometry to the rules
+  of the specification. With a refused geometry (W = 0, T = 1024) the mutant
+  is visible within 14 cycles of reset, so the equivalence rests on the
+  register block refusing such an apply. Constant X bits in the RTL are read
+  as 0 in the proof. mcy was not tried.
 - The saturated-tile and swap-on-last-beat cover points take the pedestal
   and frame height that the ingress applied to the frame. No CI test makes a
   refused apply that changes `PEDESTAL` or `FRAME_H`, so this is exercised
