@@ -114,11 +114,12 @@ runtime_error() {
   find "$dir/build" \( -name 'run*.log' -o -name 'sim.log' \) -exec grep -l -E '\[[0-9]+\] %(Error|Fatal)' {} + 2>/dev/null | grep -q . ||
     grep -q -E '\[[0-9]+\] %(Error|Fatal)' "$log"
 }
+export -f runtime_error
 
 # One job: NAME KIND (base, mutant or proof), with the row id for the last two.
 job() {
   local name=$1 kind=$2 id=${3:-} dir=$out/run/$1 log=$out/logs/$1.log
-  local begin rc at=- verdict cmd proof pid early
+  local begin rc at=- verdict cmd proof
   begin=$(date +%s)
   cp -a "$out/src" "$dir"
   if [ "$kind" = base ]; then
@@ -135,35 +136,43 @@ job() {
   if [ "$kind" = proof ]; then
     # The proof compares the snapshot's file (gold) with the mutated copy (gate).
     proof=${mark[$id]#equivalent }
+    proof=${proof%%:*}
     mkdir -p "$dir/build/mutants/gold/$(dirname "${file[$id]}")"
     cp "$out/src/${file[$id]}" "$dir/build/mutants/gold/${file[$id]}"
-    (cd "$dir" && timeout "$limit" eqy -f "$proof" -d "build/mutants/eqy" </dev/null) >"$log" 2>&1
+    (cd "$dir/$(dirname "$proof")" &&
+      timeout "$limit" sby -f --prefix "$root/$dir/build/mutants/proof" "$(basename "$proof")" </dev/null) >"$log" 2>&1
     rc=$?
-    if [ "$rc" -eq 0 ] && grep -q 'Successfully proved designs equivalent' "$log"; then
+    if [ "$rc" -eq 0 ] && grep -q 'DONE (PASS, rc=0)' "$log" && ! grep -q 'DONE (\(UNKNOWN\|FAIL\|ERROR\|TIMEOUT\)' "$log"; then
       verdict=equivalent
     else
       verdict=proof-failed
     fi
   else
-    (cd "$dir" && exec timeout "$limit" bash -c "$cmd" </dev/null) >"$log" 2>&1 &
-    pid=$!
-    early=0
-    while kill -0 "$pid" 2>/dev/null; do
-      sleep 2
-      if [ "$kind" = mutant ] && runtime_error "$dir" "$log"; then
-        early=1
-        kill -TERM "$pid" 2>/dev/null
-        break
+    # timeout(1) puts the test in a process group of its own. A mutant's
+    # watcher runs inside that group and stops it with kill 0, so no signal is
+    # ever sent to a process number that may have been freed and reused.
+    { (cd "$dir" && exec timeout "$limit" bash -c '
+      if [ "$1" = mutant ]; then
+        while [ ! -e "$2/.test_done" ]; do
+          sleep 2
+          if runtime_error "$2" "$3"; then
+            : >"$2/.test_stopped"
+            kill -TERM 0
+          fi
+        done &
       fi
-    done
-    wait "$pid"
+      bash -c "$0" </dev/null
+      rc=$?
+      : >"$2/.test_done"
+      wait
+      exit $rc' "$cmd" "$kind" "$root/$dir" "$root/$log" </dev/null); } >"$log" 2>&1
     rc=$?
     if [ "$kind" = base ]; then
       verdict=unclean
       if [ "$(judge "$dir" "$log" "$rc")" = survived ] && ! runtime_error "$dir" "$log"; then
         verdict=clean
       fi
-    elif [ $early = 1 ]; then
+    elif [ -e "$dir/.test_stopped" ]; then
       echo "stopped after the first runtime error" >>"$log"
       verdict=killed
     else
@@ -259,7 +268,10 @@ for id in "${ids[@]}"; do
       killed=$((killed + 1))
       passed=$((passed + 1))
       ;;
-    equivalent) equivalent=$((equivalent + 1)) ;;
+    equivalent)
+      equivalent=$((equivalent + 1))
+      passed=$((passed + 1))
+      ;;
     survived)
       if [[ "${mark[$id]}" == "waived: "?* ]]; then
         verdict=waived
