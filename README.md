@@ -92,8 +92,8 @@ TREES / LANES, so the large build's L is above it.
 
 The test command is `make ci`, which `.ci/run` calls after it installs the
 Python packages of `dv/requirements.txt` (NumPy, onnx and onnxruntime). The
-tools it needs (Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
-eqy) must be on PATH, and a missing one fails the run. `.ci/run` also
+tools it needs (Verilator 5.052, slang, Yosys with read_slang and
+SymbiYosys) must be on PATH, and a missing one fails the run. `.ci/run` also
 installs ccache when it is missing, and the Verilator compiles then go
 through a cache in `build/ccache`, which the mutant copies share. `make ci` runs every
 part below to its end and closes with one `N passed, M failed` line:
