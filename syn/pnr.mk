@@ -49,8 +49,11 @@ pnr_par_features_flux  := $(PNR_DEFAULT) AGE_W 79 T_TOK 1 T_HIST 3 T_MIN 10 T_LO
 # fixed die is under half the area of a 250 um die, on which the detailed
 # router ran out of memory, and still holds the 167 um leaf macro and the
 # 5,004 ports.
+# Hold is repaired with a 20 ps margin, because the write-data pins of the
+# register-file macros have a 50 ps hold time and the first routed layout
+# lost 8 ps of hold slack there between global and detailed routing.
 pnr_opt_tree_lane      := CORE_UTILIZATION= DIE_AREA="0 0 161.28 181.44" CORE_AREA="1.08 1.08 160.2 180.36" \
-                          MACRO_PLACEMENT_TCL=$(abspath syn/tree_lane_macros.tcl)
+                          MACRO_PLACEMENT_TCL=$(abspath syn/tree_lane_macros.tcl) HOLD_SLACK_MARGIN=20
 pnr_top_scorer_small   := hbd_scorer
 pnr_par_scorer_small   := $(PNR_SMALL)
 # The lanes' register-file macros have every pin on one side edge, so a wide

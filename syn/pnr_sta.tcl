@@ -61,7 +61,7 @@ foreach corner $::env(CORNERS) {
   set hold_tns [total_negative_slack -corner $corner -min]
   set ends {}
   foreach delay {max min} {
-    set path [lindex [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1] 0]
+    set path [lindex [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack -group_path_count 1] 0]
     if {$path eq ""} {
       puts "pnr: no constrained $delay path at corner $corner"
       exit 1
