@@ -22,7 +22,7 @@ build_one() {
   mkdir -p "$build"
   rm -f "$build/obj/tb_moments"
   # shellcheck disable=SC2046
-  verilator --binary --timing --assert -j 0 \
+  verilator --binary --timing --assert -j "${TB_JOBS:-0}" \
     --x-initial unique --x-assign unique \
     -Irtl/include --top-module tb_moments $(params "$1") \
     --Mdir "$build/obj" -o tb_moments \
@@ -34,14 +34,10 @@ build_one() {
     > "$build/build.log" 2>&1
 }
 
-# the three builds compile side by side
-pids=
+# BUILDS
+# One at a time, so that TB_JOBS bounds the compile jobs.
 for name in $BUILDS; do
-  build_one "$name" &
-  pids="$pids $!"
-done
-for pid in $pids; do
-  wait "$pid" || true
+  build_one "$name" || true
 done
 
 total_passed=0
