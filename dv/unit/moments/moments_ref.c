@@ -127,6 +127,8 @@ static int pend_user, pend_last;
 static long pend_edge;
 
 static long cnt_model[6], cnt_dut[6];  // accept short long missing stray inj_drop
+static long last_edge = -1;        // last edge seen out of reset
+static long last_event_edge = -1;  // last edge at which the model counted an event
 static long frames_accepted, tiles_seen, releases_seen;
 static long pend_mismatch, in_frame_mismatch;
 static long hist_clears;
@@ -459,6 +461,12 @@ static void compare_token(long edge, int kind, int tile, const svBitVecVal *data
   last_tile_edge = edge;
 }
 
+static long events_counted(void) {
+  long sum = 0;
+  for (int i = 0; i < 6; i++) sum += cnt_model[i];
+  return sum;
+}
+
 // One rising edge. Inputs and outputs are the values held in the cycle that
 // this edge ends, and the beat is the one this edge transfers.
 void ref_edge(long long edge, svBit xfer, unsigned long long tdata, svBit tuser, svBit tlast,
@@ -474,7 +482,10 @@ void ref_edge(long long edge, svBit xfer, unsigned long long tdata, svBit tuser,
 
   // S0 cycle of the previous edge's beat
   accept_now = 0;
+  long counted = events_counted();
   process_beat((long)edge, inj_active, inj_accept, hist_clr, inj_exit, &start, &drop);
+  if (events_counted() != counted) last_event_edge = (long)edge;
+  last_edge = (long)edge;
   if (sof_req != start || inj_drop != drop) {
     snprintf(msg, sizeof msg, "sof_req %d inj_drop %d, expected %d %d", sof_req, inj_drop, start,
              drop);
@@ -558,6 +569,49 @@ void ref_edge(long long edge, svBit xfer, unsigned long long tdata, svBit tuser,
 
 // A check made by the testbench itself.
 void ref_note(svBit ok, const char *what) { check(ok, -1, what); }
+
+// RESET
+// Called at the first edge with rst_n low. The block resets at once, so the
+// beat of the last edge never reaches S0, and every token, release, accept
+// pulse and context answer still awaited is lost with the pending history
+// reset and clear persistence. The next tuser starts a fresh frame that
+// carries no flag from before the reset.
+// An event counted at the last edge has its count edge one edge later, after
+// the reset, and the unit may or may not have passed it on by then. Its
+// count is not decided, so near_event tells the testbench that the reset was
+// placed too close to it.
+void ref_reset(int *open, int *at_line, int *at_beat, int *tokens, svBit *near_event) {
+  *open = st == ST_OPEN;
+  *at_line = line;
+  *at_beat = beat;
+  *tokens = tok_tail - tok_head;
+  *near_event = last_event_edge >= 0 && last_event_edge == last_edge;
+  tok_head = tok_tail;
+  rel_head = rel_tail;
+  lb_head = lb_tail;
+  ctxw_head = ctxw_tail;
+  cfg_head = cfg_tail;
+  pend_valid = 0;
+  accept_now = 0;
+  st = ST_IDLE;
+  sof_sent = 0;
+  last_sof_frame = nframes - 1;
+  last_tile_frame = -1;
+  hist_pend = 0;
+  cp_pend = 0;
+  hist_req_after = 0;
+}
+
+// Compares the event counts at a quiet point.
+void ref_counts(const char *what) {
+  static const char *cnt_name[6] = {"accept", "short", "long", "missing", "stray", "inj_drop"};
+  char msg[192];
+  for (int i = 0; i < 6; i++) {
+    snprintf(msg, sizeof msg, "%s: %s events %ld, expected %ld", what, cnt_name[i], cnt_dut[i],
+             cnt_model[i]);
+    check(cnt_dut[i] == cnt_model[i], last_edge, msg);
+  }
+}
 
 // Final checks. Returns the number of failures.
 int ref_finish(long long edge, int *n_passed, int *n_failed) {

@@ -57,6 +57,14 @@ module tb_moments;
     input bit ok,
     input string what
   );
+  import "DPI-C" function void ref_reset(
+    output int open,
+    output int at_line,
+    output int at_beat,
+    output int tokens,
+    output bit near_event
+  );
+  import "DPI-C" function void ref_counts(input string what);
   import "DPI-C" function int ref_finish(
     input longint edge_num,
     output int n_passed,
@@ -202,6 +210,7 @@ module tb_moments;
     bit inj_cmd;  // pulse inj_accept in the cycle after this beat's edge
     bit [1:0] pulse;  // {inj_exit, reg_hist_clr} after this beat's edge
     int pulse_delay;  // 0 for the cycle after the edge
+    bit mark;  // places a reset, see reset_at
   } beat_t;
 
   typedef enum {
@@ -319,6 +328,7 @@ module tb_moments;
       b.inj_cmd = 0;
       b.pulse = 0;
       b.pulse_delay = 0;
+      b.mark = 0;
       beats.push_back(b);
     endfunction
 
@@ -417,6 +427,15 @@ module tb_moments;
   bit [1:0] sof_log[$];  // {history reset, clear persistence} of each SOF token
   bit [1:0] pulse_later[4];  // beat pulses waiting for their cycle
 
+  // reset under traffic
+  bit ref_live;  // the model has seen the unit out of reset
+  bit released;  // rst_n has been released once
+  int marks;  // marked beats transferred
+  int noisy;  // reset cycles with an output valid or set
+  int reset_keep;  // beats left queued at a reset
+  int reset_open, reset_line, reset_beat, reset_tokens;
+  bit reset_near;
+
   // DRIVER
   int gap_left;
   bit beat_armed;
@@ -454,7 +473,21 @@ module tb_moments;
                ctx_wide, ing_sof_req, ev_inj_drop, ing_last_beat, ing_in_frame, ing_hist_pend,
                events, mom_valid, 32'(mom_kind), 32'(mom_tile), data_wide, mom_release_valid,
                mom_release_bank, mom_release_bank_valid);
+      ref_live = 1;
+      released = 1;
+    end else if (ref_live) begin
+      ref_reset(reset_open, reset_line, reset_beat, reset_tokens, reset_near);
+      ref_live = 0;
+      noisy = 0;
+      stim.cfg_queue.delete();
+      while (stim.beats.size() > reset_keep) void'(stim.beats.pop_back());
     end
+
+    // outputs while held in reset
+    if (!rst_n && released &&
+        (mom_valid || mom_release_valid || ing_sof_req || ev_inj_drop || ing_last_beat ||
+         ing_in_frame || ing_hist_pend || events != 0))
+      noisy++;
 
     if (sof_log_on && mom_valid && mom_kind == TOK_SOF)
       sof_log.push_back({mom_data[CTX_HIST_RESET], mom_data[CTX_CLR_PERSIST]});
@@ -462,9 +495,10 @@ module tb_moments;
     // context answer, and now and then the context of an injected frame,
     // which the ingress must ignore, with unrelated live values
     foreign = !ctx_due && rst_n && ($urandom_range(999, 0) < foreign_permille);
-    reg_ctx_valid  <= ctx_due || foreign;
-    ctx_own        <= ctx_due;
-    reg_apply_geom <= (ctx_due || foreign) && ($urandom_range(99, 0) < apply_percent);
+    // An answer due in reset is lost, as the registers reset with the unit.
+    reg_ctx_valid  <= rst_n && (ctx_due || foreign);
+    ctx_own        <= rst_n && ctx_due;
+    reg_apply_geom <= rst_n && (ctx_due || foreign) && ($urandom_range(99, 0) < apply_percent);
     if (foreign) begin
       reg_ctx        <= random_ctx();
       cfg_frame_w    <= DIM_W'($urandom());
@@ -518,8 +552,9 @@ module tb_moments;
 
     // beat driver
     if (xfer && beat_armed && cur_beat.inj_cmd) inj_accept <= 1;
+    if (xfer && beat_armed && cur_beat.mark) marks <= marks + 1;
     if (xfer) beat_armed = 0;
-    if (!beat_armed && stim.beats.size() > 0 && rst_n) begin
+    if (!beat_armed && stim.beats.size() > 0) begin
       cur_beat   = stim.beats.pop_front();
       beat_armed = 1;
       gap_left   = cur_beat.gap;
@@ -668,6 +703,7 @@ module tb_moments;
     foreign_permille = 0;
     random_mix(30, 128, 0);
     foreign_permille = 10;
+    reset_traffic();
   endtask
 
   // History reset and clear persistence on back-to-back frames, with each
@@ -768,6 +804,118 @@ module tb_moments;
     pulse_percent = 5;
   endtask
 
+  // RESET UNDER TRAFFIC
+  // Sends the queued frames and asserts rst_n delay edges after the edge that
+  // follows the transfer of beat index, after that edge or in mid-cycle. The
+  // reset holds for hold edges, and at the first of them keep beats are left
+  // queued. Beats keep flowing, so those sent in reset are lost and the rest
+  // are stray. rst_n is released just after an edge, as the top's reset
+  // synchronizer releases it.
+  task automatic reset_at(int index, int delay, int hold, int keep, bit mid_cycle);
+    int seen = marks;
+    foreach (stim.specs[i]) stim.build_spec(stim.specs[i]);
+    stim.specs.delete();
+    stim.beats[index].mark = 1;
+    while (marks == seen) @(posedge clk);
+    repeat (delay) @(posedge clk);
+    if (mid_cycle) @(negedge clk);
+    reset_keep = keep;
+    rst_n <= 0;
+    repeat (hold) @(posedge clk);
+    rst_n <= 1;
+
+    // The queues are flushed at the first edge in reset, which can be this
+    // one, so nothing is queued before the next edge.
+    @(posedge clk);
+  endtask
+
+  // After the reset two frames must come out exact and unflagged, because no
+  // history reset or clear persistence survives it and no pulse is sent.
+  // open, line and tokens say where the reset must have met the frame
+  // (line -1 for any line).
+  task automatic reset_check(string name, cfg_t c, int open, int line, bit tokens);
+    string place;
+    sof_log.delete();
+    sof_log_on = 1;
+    stim.gap_percent = 20;
+    stim.frame(c, PAT_RANDOM);
+    stim.frame(stim.random_cfg(192), PAT_SPOTS);
+    run_queue();
+    sof_log_on = 0;
+    stim.gap_percent = 0;
+
+    ref_note(!reset_near, $sformatf("%s: reset placed at an event, so its count is open", name));
+    place = $sformatf("open %0d line %0d beat %0d", reset_open, reset_line, reset_beat);
+    ref_note(reset_open == open && (line < 0 || reset_line == line), $sformatf(
+             "%s: reset met %s, expected open %0d line %0d", name, place, open, line));
+    ref_note(!tokens || reset_tokens > 0, $sformatf("%s: no token in flight at the reset", name));
+    ref_note(noisy == 0, $sformatf("%s: %0d reset cycles with an output set", name, noisy));
+    ref_note(sof_log.size() == 2 && sof_log[0] == 2'b00 && sof_log[1] == 2'b00, $sformatf(
+             "%s: %0d frame starts after the reset, flags %p", name, sof_log.size(), sof_log));
+    ref_counts(name);
+  endtask
+
+  task automatic reset_traffic();
+    cfg_t c = stim.make_cfg(256, 192, 6, 64, 64, 3, 2, 50, 60000, 2000);
+    int   bpl = 64;
+    $display("reset under traffic");
+    pulse_percent = 0;
+    apply_percent = 0;
+    stim.gap_percent = 0;
+
+    // during a line of the first band, with a history reset pending
+    stim.frame(c, PAT_SPOTS);
+    stim.specs[$].pulse = 2'b01;
+    stim.specs[$].pulse_delay = 1;
+    reset_at(90 * bpl + 33, 0, 3, 5, 0);
+    reset_check("mid-line, first band", c, 1, 90, 0);
+
+    // during a line of the last band, whose stray tail holds a tlast
+    stim.frame(c, PAT_RANDOM);
+    reset_at(150 * bpl + 42, 1, 1, 30, 1);
+    reset_check("mid-line, last band", c, 1, 150, 0);
+
+    // at a line end, with both flags pending for the next frame
+    stim.frame(c, PAT_SPOTS);
+    stim.specs[$].pulse = 2'b11;
+    stim.specs[$].pulse_delay = 1;
+    reset_at(100 * bpl + bpl - 1, 0, 2, 0, 0);
+    reset_check("line end", c, 1, 101, 0);
+
+    // at the end of a band's last line, with its tiles in the fold
+    stim.frame(c, PAT_RANDOM);
+    reset_at(127 * bpl + bpl - 1, 0, 4, 3, 1);
+    reset_check("band end", c, 1, 128, 1);
+
+    // after an accepted last beat, with the last band and EOF in flight and
+    // clear persistence pending
+    stim.frame(c, PAT_SPOTS);
+    stim.specs[$].pulse = 2'b10;
+    stim.specs[$].pulse_delay = 1;
+    reset_at(192 * bpl - 1, 2, 2, 0, 0);
+    reset_check("frame end", c, 0, -1, 1);
+
+    // the same with the next frame back to back, in its first line
+    stim.frame(c, PAT_RANDOM);
+    stim.frame(c, PAT_SPOTS);
+    reset_at(192 * bpl - 1, 4, 1, 0, 1);
+    reset_check("frame end, next frame started", c, 1, 0, 1);
+
+    // between a frame's start request and its context answer
+    stim.frame(c, PAT_SPOTS);
+    reset_at(0, 0, 1, 0, 0);
+    reset_check("frame start", c, 1, 0, 0);
+
+    // a line end with the next tuser sent in reset, which starts no frame
+    stim.frame(c, PAT_RANDOM, CUT_MISSING, 20, 0);
+    stim.frame(c, PAT_SPOTS);
+    reset_at(19 * bpl + bpl - 2, 0, 2, 40, 0);
+    reset_check("tuser in reset", c, 1, 19, 0);
+
+    pulse_percent = 5;
+    apply_percent = 25;
+  endtask
+
   task automatic suite_large();
     int full = (1 << PIXEL_W) - 1;
     $display("all-ones tile at T = %0d", TILE_MAX);
@@ -799,6 +947,7 @@ module tb_moments;
     foreign_permille = 0;
     random_mix(20, 128, 0);
     foreign_permille = 10;
+    reset_traffic();
   endtask
 
   // MAIN
