@@ -191,6 +191,18 @@ build recorder $unit --top-module tb_recorder -CFLAGS -O0 \
   rtl/hbd_ram_1r1w.v rtl/hbd_recorder.v dv/bind/hbd_recorder_checker.sv \
   $tests/recorder/tb_recorder.sv
 
+for injector in default small; do
+  case $injector in
+    default) params="-GPIXEL_W=16 -GTILE_MAX=512 -GLANES=16 -GTREES=256 -GDEPTH=6 -GSEED=1" ;;
+    small) params="-GPIXEL_W=12 -GTILE_MAX=64 -GLANES=4 -GTREES=64 -GDEPTH=4 -GSEED=2" ;;
+  esac
+  # shellcheck disable=SC2086
+  build "injector_$injector" $unit -Wno-fatal --top-module tb_injector $params -CFLAGS -O1 \
+    rtl/hbd_fifo.v rtl/hbd_injector.v rtl/hbd_axi_rd.v \
+    dv/bind/hbd_fifo_checker.sv dv/bind/hbd_injector_checker.sv dv/bind/hbd_axi_rd_checker.sv \
+    $tests/injector/inj_axi_mem.sv $tests/injector/tb_injector.sv
+done
+
 for arith in mul_wide div log2; do
   case $arith in
     mul_wide) sources="rtl/hbd_mul_wide.v" libs= ;;
@@ -254,6 +266,10 @@ wrapped="+verilator+rand+reset+2 +verilator+seed+7"
   for build in regs_default regs_large recorder mul_wide div log2; do
     suite=${build%_default}
     run "$build" "$build" "${suite%_large}" $plain
+  done
+  for build in injector_default injector_small; do
+    run "$build" "$build" injector +verilator+seed+1 +verilator+rand+reset+2 \
+      +verilator+error+limit+1000
   done
   run wrap_crc32 wrap_crc32 wrappers $wrapped +vectors="$out/inputs/crc32_vectors.txt"
   for build in wrap_secded wrap_fifo wrap_fifo_asap7 wrap_ram wrap_ram_asap7; do
