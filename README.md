@@ -137,7 +137,7 @@ development machine.
 | middle and large builds at the top level | every record, trigger and register equal to the model | | `make test` (top_middle, top_large) |
 | record-buffer overflow with AW, W or B held in record modes 0, 1 and 2 | the first 9 records written and the rest dropped and counted | no record lost uncounted | `make test` (top_*: records_hold) |
 | scrub pass time | 2 x W x SCRUB_INT cycles at intervals 1, 2 and 8 | one word every SCRUB_INT cycles | `make test` (model_store) |
-| code coverage | 100.0 % of 3,514 lines and 99.9 % of 2,071 branches (3 not reached), 13 exclusions with reasons, every cover point hit | 90 % of lines and of branches | `make coverage` |
+| code coverage | 100.0 % of 3,520 lines and 99.95 % of 2,075 branches (1 not reached), 13 exclusions with reasons, every cover point hit | 90 % of lines and of branches | `make coverage` |
 | mutation campaign | 29 of 30 killed, 1 waived (m14), none survived | a survivor gets a test, at most two waived | `make mutants` |
 | `make ci` wall time | 51 minutes on a clean clone with a cold compiler cache, with a full synthesis and five layouts sharing the machine (8,247,901 checks passed, 53 top-level tests each at the default and small builds, 30 proofs) | about 30 minutes | `.ci/run` |
 
@@ -284,9 +284,20 @@ found by a test, a probe or by reasoning.
 - Verilator puts no coverage point on continuous assignments, so `assign`
   statements are not measured, and toggle, expression and FSM coverage were
   not run. `make coverage` does not build the middle and large top-level
-  testbenches or the injector unit test, so the injector arms that only a
-  build slower than 16 slots per tile reaches are measured in no coverage run
-  (the injector unit test reaches and checks them).
+  testbenches, so the injector arms for a frame-start or frame-end token that
+  the feature queue refuses are reached only by the injector unit test, whose
+  feature queue is a model.
+- The pixel-path unit test asserts reset at eight places in frames of one
+  geometry (T = 64, 3 x 2 tiles) sent without gaps. It never asserts reset
+  between edges e + 1 and e + 2 of a beat transferred at edge e that counts
+  an event (accepted, discarding or stray), because the specification's count
+  edge does not fix whether the unit has passed the event on by then, and the
+  testbench fails when a reset lands there. It drives the unit's reset
+  directly and releases it just after an edge, as the top's synchronizer
+  does, so the synchronizer is tested only at the top level. It also
+  requires the unit's token, release, event and status outputs to be low in
+  every reset cycle, which the specification implies only through the reset
+  values of `STATUS` and the counters.
 - Mutant m14 in `hbd_moments` is waived as equivalent by reasoning. eqy at the
   small build did not finish in 20 minutes, and the isolated partition failed
   at its base case because its inputs are free at the partition boundary. mcy
