@@ -199,7 +199,7 @@ violation and a TNS of 0 at both corners. Slack is in ps.
 | unit | parameters | RTL state | cells | macros | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---:|---:|---:|---:|---:|---:|
 | crc32 | none | current | 1,572 | 0 | 1,333 | 176 | 1,670 | 77 |
-| ingress | default build | 6cc11af, before the frame-number register and the accepted-injection drop | 4,641 | 0 | 899 | 57 | 1,016 | 29 |
+| ingress | default build | current | 4,837 | 0 | 899 | 56 | 1,016 | 30 |
 | recorder | default build | current | 15,312 | 4 | 797 | 72 | 1,374 | 1.5 |
 | trigger | default build | current | 440 | 0 | 1,585 | 99 | 1,785 | 44 |
 | rst_sync | none | current | 9 | 0 | 1,764 | 73 | 1,861 | 34 |
@@ -209,11 +209,11 @@ violation and a TNS of 0 at both corners. Slack is in ps.
 | moments_mul | 18x25 | current | 2,992 | 0 | 740 | 62 | 1,393 | 30 |
 | moments_acc | W 52, IN_W 43 | current | 2,620 | 0 | 219 | 104 | 703 | 52 |
 | features_adder | W 88 | current | 1,621 | 0 | 1,656 | 60 | 1,809 | 28 |
-| model_store | default build | 4bf1306, with the maintenance queue and before the held header check and the scrub count at the memory write | 13,241 | 0 | 637 | 88 | 898 | 39 |
+| model_store | default build | current | 13,249 | 0 | 594 | 87 | 881 | 39 |
 | injector | default build | current | 7,056 | 0 | 664 | 86 | 914 | 39 |
 | mul_43x43 | A_W 43, B_W 43 | current | 11,984 | 0 | 1,262 | 64 | 1,796 | 30 |
 | mul_34x52 | A_W 34, B_W 52 | current | 11,731 | 0 | 1,164 | 55 | 1,793 | 25 |
-| regs | default build | a9653eb, before the count-edge registers | 12,379 | 0 | 829 | 82 | 1,061 | 35 |
+| regs | default build | current | 12,364 | 0 | 800 | 82 | 1,063 | 37 |
 
 Not signed off yet:
 
