@@ -178,13 +178,13 @@ table, and a unit whose RTL changed later is reported at that state.
      - 0
      - 0
    * - ``ingress``
-     - main 6cc11af
-     - 4,641
+     - main 04c5184
+     - 4,837
      - 0
      - 899
-     - 57
+     - 56
      - 1,016
-     - 29
+     - 30
      - 0
      - 0
    * - ``recorder``
@@ -278,12 +278,12 @@ table, and a unit whose RTL changed later is reported at that state.
      - 0
      - 0
    * - ``model_store``
-     - main 4bf1306
-     - 13,241
+     - main 6e40266
+     - 13,249
      - 0
-     - 637
-     - 88
-     - 898
+     - 594
+     - 87
+     - 881
      - 39
      - 0
      - 0
@@ -318,70 +318,85 @@ table, and a unit whose RTL changed later is reported at that state.
      - 0
      - 0
    * - ``regs``
-     - main a9653eb
-     - 12,379
+     - main 6e40266
+     - 12,364
      - 0
-     - 829
+     - 800
      - 82
-     - 1,061
-     - 35
+     - 1,063
+     - 37
      - 0
      - 0
 
-Every row passes. The worst setup path of most units is the recovery check
-from ``rst_n`` to an asynchronous set or reset pin. In ``moments_acc`` it is
-the combinational path from the ``f4_col`` inputs to the ``f4_sum`` outputs,
-which carries both port delays because the unit is laid out alone.
+Every row passes. Before ``syn/pnr_sta.tcl`` sorted the paths by slack, the
+start and end points it printed were those of the first path group, which is
+the asynchronous group of the recovery and removal checks from ``rst_n``,
+not necessarily the worst path, so the path names of the older runs are not
+given here. The slacks were always the worst over all groups. With the
+sorted paths, the worst setup path of ``regs`` runs from ``apb_paddr[4]`` to
+a counter register, and that of ``model_store`` from the ``reg_load_cmd``
+input to the ``mnt_req_addr`` outputs, which carries both port delays
+because the unit is laid out alone.
 
-The ``model_store`` row has the maintenance queue and the registered load
-start, and predates the held header check and the scrubber's correction
-count at the memory write. The ``regs`` row is the state before the
-count-edge registers.
+The ``ingress``, ``model_store`` and ``regs`` rows are at the current RTL.
 
 ``tree_lane`` has no row yet. The run with the earlier floorplan was
-stopped in global routing (see Floorplan settings). The run with the hand
-placement, started from scratch by ``make pnr-tree_lane`` at main afbe1b6,
-finished global routing with no overflow on any layer, and the flow's
-metrics after global routing gave a WC setup slack of 1,046 ps and a hold
-slack of 2.5 ps. Its first detailed-routing pass ended with 4,019
-violations at about 10 GB. The flow process stopped in the second pass,
-and the same target was started again on the same work area, so the flow
-took up again at detailed routing from the global routing database. Only
-comments of the placement script had changed after the run read it, and the
-work area's files were given new times so that make would not start over at
-the floorplan. Its second pass ended with 362 violations, and its third
-pass was running when these notes were written, so the lane is not signed
-off. It predates the per-lane
-maintenance copies.
+stopped in global routing (see Floorplan settings). The first run of the
+hand placement at the current RTL, started from scratch by
+``make pnr-tree_lane``, finished global routing with no overflow, and its
+detailed routing converged in 57 minutes with a peak of 12 GB. Every net
+was routed, with WC setup and hold slacks of 1,074 ps and 51 ps and a BC
+setup slack of 1,394 ps (timed with the final report's constraints, because
+the flow stopped before writing its own). The run fails sign-off for two
+reasons:
 
-``scorer_small`` was run at main 4bf1306, which has the current scorer and
-lanes, with ``MACRO_PLACE_HALO`` widened at the lanes' pin edges. Global
-routing finished with no overflow on any layer (93,829 nets), with a WC
-setup slack of 832 ps and no hold violation after it. Detailed routing was
-stopped as it began, because the lane's detailed routing held 11 GB of the
-machine's 24 GB and both would not fit.
+- The BC hold slack is -7.8 ps (TNS -19.4 ps) on the maintenance write-data
+  paths into the register-file macros. The ``fakeregfile_128x64`` Liberty
+  model has a 50 ps hold time on ``wdata_in``, and its clock pin arrives
+  about 29 ps after that of the driving flop. The flow's hold repair after
+  global routing left these paths with a few ps of slack, and the detailed
+  routes took them away.
+- The flow's final report failed its VSS connectivity check on 632 rail
+  shapes of a 2.2 um strip of rows between the leaf macro's halo and the
+  core edge. The strip holds only end caps and no power strap reaches it.
 
-``ensemble`` (30,267 cells) was stopped 60 % into its first detailed-routing
-pass after about 75 minutes at 8 GB, and ``log2`` early in its first pass at
-5 GB, both to make room in memory. The ``regs`` run at the current RTL was
-stopped in detailed routing for the same reason, and ``ingress`` was not run
-again. ``history``, ``div`` and ``features_flux`` were not started. The units of
-``hbd_moments`` and ``hbd_features`` that are laid out do not cover their
-glue logic.
+The second run places the leaf macro against the core edge and repairs hold
+with a 20 ps margin (``HOLD_SLACK_MARGIN``). Its placement came out
+differently, and global routing ended the stock 30 congestion iterations
+with 59 overflowed edges (55 of them on M6). It was started again from the
+clock-tree database with 100 iterations and ``-allow_congestion``, so that
+the detailed router takes what overflow remains. That run had not finished
+when these notes were written.
+
+``scorer_small`` (``hbd_scorer`` at the small build, with the current scorer
+and lanes and ``MACRO_PLACE_HALO`` widened at the lanes' pin edges) finished
+global routing with no overflow on any layer (93,829 nets), a WC setup
+slack of 832 ps and no hold violation. Its detailed routing was stopped by
+the out-of-memory killer at 12 GB in its first pass, while the lane's
+detailed routing held another 12 GB of the machine's 24 GB. In an earlier
+run it was stopped as detailed routing began, for the same reason.
+
+The detailed router holds 3.5 to 5 GB even for the 12,000-cell units
+(``regs``, ``model_store``, ``recorder``). ``history`` was stopped by the
+out-of-memory killer in its first detailed-routing pass at 3 GB.
+``ensemble`` (30,267 cells, 8 GB in detailed routing) and ``log2`` were
+stopped before or early in detailed routing to make room for the lane, here
+and in an earlier run. ``div`` and ``features_flux`` were not started. The
+units of ``hbd_moments`` and ``hbd_features`` that are laid out do not cover
+their glue logic.
 
 The gate-level runs are the steps of ``make gates`` on the small build at
-wip/gate 3545371, whose netlist has 259,595 standard cells. The reset check
+main 604ef46, whose netlist has 263,536 standard cells. The reset check
 passed in Icarus: all ten control outputs known for 64 cycles, and prdata
 known and as expected in all 24 register reads. ``main`` on the flat
-netlist passed 2105 of 2105 checks (and the onnx scoring 448 of 448), with
-a log identical to that of the RTL with ``-DHBD_ASAP7`` at the same seed;
-``smoke``, run by hand on the same build, passed 257 of 257. The test had
-failed before (wrong record words, ``trigger_o`` never rising) because the
-flattening inlined the macro models without ``proc``, which left every
-macro memory without its writes in the Verilator netlist. The run took
-80 minutes on the loaded shared machine: synthesis 18, Icarus 2,
-flattening 2, the Verilator build 54 (``verilator_bin`` keeps about 8 GB
-while its C++ compiles) and ``main`` 4.
+netlist passed 2,107 of 2,107 checks (and the onnx scoring 448 of 448), with
+432 of 432 decisions equal to the double-precision ensemble. The run took
+44 minutes. The test had failed in an earlier version of the flow (wrong
+record words, ``trigger_o`` never rising) because the flattening inlined the
+macro models without ``proc``, which left every macro memory without its
+writes in the Verilator netlist. ``verilator_bin`` keeps about 8.6 GB while
+it builds the flat netlist, and two runs at the later RTL were stopped
+before that step to make room for the layouts.
 
 Fast-corner arcs
 ----------------

@@ -217,21 +217,31 @@ violation and a TNS of 0 at both corners. Slack is in ps.
 
 Not signed off yet:
 
-- `tree_lane`, at afbe1b6 (before the per-lane maintenance copies), whose
-  macros are now placed by hand (physical implementation notes, Floorplan
-  settings). It routed globally without overflow (WC setup +1,046 ps and
-  hold +2.5 ps after global routing). Its detailed routing was down from
-  4,019 violations after the first pass to 362 after the second, and had not
-  finished when this table was written.
-- `scorer_small`, at 4bf1306 (the current scorer and lanes). It routed
-  globally without overflow (93,829 nets, WC setup +832 ps and no hold
-  violation after global routing). Its detailed routing was stopped at its
-  start, because the lane's detailed routing held 11 GB of the machine's
-  24 GB.
-- `ensemble` and `log2`, stopped in their first detailed-routing pass to
-  make room in memory for the CI run and the lane.
-- `regs` and `ingress` were not laid out again at the current RTL, and
-  `div`, `history` and `features_flux` were not started.
+- `tree_lane`. Its first run at the current RTL (hand placement, leaf macro
+  4 um from the core edge) routed completely: global routing without
+  overflow, detailed routing converged in 57 minutes at 12 GB, every net
+  routed, WC setup +1,074 ps and hold +51 ps, BC setup +1,394 ps. It fails
+  sign-off twice. The BC hold slack is -7.8 ps (TNS -19.4 ps) from a
+  maintenance write-data flop to a register-file macro's write-data pin,
+  whose Liberty hold time is 50 ps, and the flow's final report stops on a
+  2 um strip of rows beside the leaf macro whose VSS rails reach no power
+  strap. The second run puts the leaf macro against the core edge and
+  repairs hold with a 20 ps margin. Its global routing ended the stock 30
+  congestion iterations with 59 overflowed edges, and it was started again
+  with 100 iterations, leaving any remaining overflow to the detailed router
+  (`syn/pnr.mk`). That run had not finished when this table was written.
+- `scorer_small` (the current scorer and lanes at the small build). It
+  routed globally without overflow (93,829 nets, WC setup +832 ps and no
+  hold violation after global routing). Its detailed routing was stopped by
+  the out-of-memory killer at 12 GB in its first pass, while the lane's
+  detailed routing held another 12 GB of the machine's 24 GB.
+- `history` was stopped by the out-of-memory killer in its first
+  detailed-routing pass at 3 GB, and `ensemble` and `log2` were stopped
+  before or early in detailed routing to make room in memory for the lane,
+  here and in an earlier run. `div` and `features_flux` were not started.
+  The detailed router of this OpenROAD version holds 3.5 to 5 GB even for
+  the 12,000-cell units, so at most one large and three small layouts fit
+  on the machine at a time.
 
 The glue logic of `hbd_moments` and `hbd_features` is laid out in no unit.
 
