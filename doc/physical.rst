@@ -37,9 +37,12 @@ Floorplan settings
 ------------------
 
 A setting that only one unit needs is its ``pnr_opt_<unit>`` entry in
-``syn/pnr.mk``, with the reason next to it. Two units have one. ``rst_sync``
-gets a larger core, and the tree lane has its macros placed by hand
-(``syn/tree_lane_macros.tcl``) in a fixed die of 161.28 um x 181.44 um.
+``syn/pnr.mk``, with the reason next to it. Three units have one.
+``rst_sync`` gets a larger core, ``scorer_small`` a wider side halo at the
+lanes' pin edges, and the tree lane has its macros placed by hand
+(``syn/tree_lane_macros.tcl``) in a fixed die of 161.28 um x 181.44 um, with
+a 20 ps hold-repair margin and more global-routing congestion iterations
+(see Results).
 
 Every pin of the ASAP7 fakeram and fakeregfile macros is on M4 at the
 macro's left edge (210 pins on the 33.6 um edge of ``fakeregfile_128x64``),
@@ -61,7 +64,8 @@ and the macros block M1 to M4. The lane has 19 of them:
   level memories on top of the fourth, and the leaf macro at the right. The
   die is less than half the area of the 250 um one. The y origins are
   multiples of 2.16 um, which keeps every pin on an M4 track and every macro
-  edge on the row grid.
+  edge on the row grid. The leaf macro's right edge meets the core edge, so
+  no strip of rows is left beside it.
 
 Units
 -----
