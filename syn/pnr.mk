@@ -52,12 +52,13 @@ pnr_par_features_flux  := $(PNR_DEFAULT) AGE_W 79 T_TOK 1 T_HIST 3 T_MIN 10 T_LO
 # Hold is repaired with a 20 ps margin, because the write-data pins of the
 # register-file macros have a 50 ps hold time and the first routed layout
 # lost 8 ps of hold slack there between global and detailed routing. Global
-# routing gets more congestion iterations and leaves what overflow remains to
+# routing leaves what overflow remains after its 30 congestion iterations to
 # the detailed router, because the placement with the leaf macro at the core
-# edge ended the stock 30 iterations with 59 overflowed edges on M4 to M7.
+# edge ended them with 59 overflowed edges on M4 to M7, and 100 iterations
+# were still running after 30 minutes.
 pnr_opt_tree_lane      := CORE_UTILIZATION= DIE_AREA="0 0 161.28 181.44" CORE_AREA="1.08 1.08 160.2 180.36" \
                           MACRO_PLACEMENT_TCL=$(abspath syn/tree_lane_macros.tcl) HOLD_SLACK_MARGIN=20 \
-                          GLOBAL_ROUTE_ARGS="-congestion_iterations 100 -congestion_report_iter_step 5 -allow_congestion -verbose"
+                          GLOBAL_ROUTE_ARGS="-congestion_iterations 30 -congestion_report_iter_step 5 -allow_congestion -verbose"
 pnr_top_scorer_small   := hbd_scorer
 pnr_par_scorer_small   := $(PNR_SMALL)
 # The lanes' register-file macros have every pin on one side edge, so a wide
