@@ -367,10 +367,11 @@ reasons:
 The second run places the leaf macro against the core edge and repairs hold
 with a 20 ps margin (``HOLD_SLACK_MARGIN``). Its placement came out
 differently, and global routing ended the stock 30 congestion iterations
-with 59 overflowed edges (55 of them on M6). It was started again from the
-clock-tree database with 100 iterations and ``-allow_congestion``, so that
-the detailed router takes what overflow remains. That run had not finished
-when these notes were written.
+with 59 overflowed edges (55 of them on M6). A rerun of global routing
+with 100 iterations was still iterating after 20 minutes and was stopped.
+It was then started again from the clock-tree database with the stock 30
+iterations and ``-allow_congestion``, so that the detailed router takes what
+overflow remains. That run had not finished when these notes were written.
 
 ``scorer_small`` (``hbd_scorer`` at the small build, with the current scorer
 and lanes and ``MACRO_PLACE_HALO`` widened at the lanes' pin edges) finished

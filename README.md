@@ -228,8 +228,9 @@ Not signed off yet:
   strap. The second run puts the leaf macro against the core edge and
   repairs hold with a 20 ps margin. Its global routing ended the stock 30
   congestion iterations with 59 overflowed edges, and it was started again
-  with 100 iterations, leaving any remaining overflow to the detailed router
-  (`syn/pnr.mk`). That run had not finished when this table was written.
+  with `-allow_congestion`, which leaves the remaining overflow to the
+  detailed router (`syn/pnr.mk`). That run had not finished when this table
+  was written.
 - `scorer_small` (the current scorer and lanes at the small build). It
   routed globally without overflow (93,829 nets, WC setup +832 ps and no
   hold violation after global routing). Its detailed routing was stopped by
