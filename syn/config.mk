@@ -40,6 +40,12 @@ export ADDITIONAL_LIBS = $(foreach macro,$(HBD_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# Hold is repaired with a 20 ps margin. The register-file macros have a 50 ps
+# hold time on their write-data pins, and the detailed routes of the lane and
+# the recorder took up to 8 ps of hold slack there after the repair at
+# global routing had left only a few.
+export HOLD_SLACK_MARGIN ?= 20
+
 # FLOORPLAN
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
