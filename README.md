@@ -200,7 +200,7 @@ violation and a TNS of 0 at both corners. Slack is in ps.
 |---|---|---|---:|---:|---:|---:|---:|---:|
 | crc32 | none | current | 1,572 | 0 | 1,333 | 176 | 1,670 | 77 |
 | ingress | default build | current | 4,837 | 0 | 899 | 56 | 1,016 | 30 |
-| recorder | default build | current | 15,312 | 4 | 797 | 72 | 1,374 | 1.5 |
+| recorder | default build | 6cc11af, before the ring write pointer read as 0 during the configuration pulse | 15,312 | 4 | 797 | 72 | 1,374 | 1.5 |
 | trigger | default build | current | 440 | 0 | 1,585 | 99 | 1,785 | 44 |
 | rst_sync | none | current | 9 | 0 | 1,764 | 73 | 1,861 | 34 |
 | axi_rd | module defaults | current | 1,380 | 0 | 906 | 101 | 1,021 | 46 |
@@ -273,12 +273,19 @@ found by a test, a probe or by reasoning.
   is a function of the integer N_A and a quantile taken between repeated
   training values can land on it.
 - Timing closure with layout is incomplete. `make pnr` has signed off 16
-  units, but not the tree lane, the small-build scorer, the ensemble, log2,
-  the divider, the history and the feature engine's
-  flux unit (see Layout), and the ingress and register rows predate small
-  register changes. The recorder's BC hold slack is only 1.5 ps (the removal
-  check from `rst_n` to `rec_ring_wr[7]`). OpenSTA drops the extra
-  non-unate arc that the ASAP7 fast-corner library gives its XOR, XNOR and
+  units, 15 of them at the current RTL, but not the tree lane, the small-build scorer, the ensemble, log2,
+  the divider, the history and the feature engine's flux unit, and the
+  recorder row predates the ring write pointer change (see Layout). The
+  recorder at the current RTL routed with a BC hold slack of -7.6 ps (TNS
+  -231.8 ps) on the paths from its RAM wrapper's write buffer into the
+  register-file macros' write-data pins, the same 50 ps macro hold time that the lane missed by
+  7.8 ps, so hold is now repaired with a 20 ps margin in every layout
+  (`syn/config.mk`). The rows above were run without that margin.
+  Before the table's path report was sorted by slack, it named the first
+  path group's worst path (a recovery or removal check from `rst_n`), so
+  the older rows' path names, such as the recorder's 1.5 ps removal check,
+  may not be the worst path. OpenSTA drops the extra non-unate arc that the
+  ASAP7 fast-corner library gives its XOR, XNOR and
   half-adder cells (STA-1111) and times their conditional arcs only. On the
   tree lane, timing with the fast-corner library alone gave up to 5.5 ps
   less BC hold slack at some endpoints and the same worst slack (physical
