@@ -369,9 +369,14 @@ with a 20 ps margin (``HOLD_SLACK_MARGIN``). Its placement came out
 differently, and global routing ended the stock 30 congestion iterations
 with 59 overflowed edges (55 of them on M6). A rerun of global routing
 with 100 iterations was still iterating after 20 minutes and was stopped.
-It was then started again from the clock-tree database with the stock 30
-iterations and ``-allow_congestion``, so that the detailed router takes what
-overflow remains. That run had not finished when these notes were written.
+Two more reruns from the clock-tree database passed ``-allow_congestion``
+to the first global route, once with and once without the repair after it
+(``SKIP_INCREMENTAL_REPAIR``). Both stopped at an incremental reroute of the
+flow's own, first after the repair and then after the power recovery, which
+the flow runs in every case and which refuses any overflow. So the stock
+flow cannot hand a congested global route to the detailed router, and the
+lane needs a placement whose global routing converges. The settings of the
+last rerun are the ones in ``syn/pnr.mk``.
 
 ``scorer_small`` (``hbd_scorer`` at the small build, with the current scorer
 and lanes and ``MACRO_PLACE_HALO`` widened at the lanes' pin edges) finished

@@ -226,11 +226,13 @@ Not signed off yet:
   whose Liberty hold time is 50 ps, and the flow's final report stops on a
   2 um strip of rows beside the leaf macro whose VSS rails reach no power
   strap. The second run puts the leaf macro against the core edge and
-  repairs hold with a 20 ps margin. Its global routing ended the stock 30
-  congestion iterations with 59 overflowed edges, and it was started again
-  with `-allow_congestion`, which leaves the remaining overflow to the
-  detailed router (`syn/pnr.mk`). That run had not finished when this table
-  was written.
+  repairs hold with a 20 ps margin. Its placement came out differently, and
+  its global routing ended with 59 overflowed edges. Reruns of global
+  routing with `-allow_congestion` stopped at the flow's own incremental
+  reroute after the power recovery, which refuses any overflow, so the lane
+  needs a placement whose global routing converges (physical implementation
+  notes, Results). The lane is a miss after these two runs, and its best
+  figures are those of the first run.
 - `scorer_small` (the current scorer and lanes at the small build). It
   routed globally without overflow (93,829 nets, WC setup +832 ps and no
   hold violation after global routing). Its detailed routing was stopped by
