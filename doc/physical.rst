@@ -41,8 +41,7 @@ A setting that only one unit needs is its ``pnr_opt_<unit>`` entry in
 ``rst_sync`` gets a larger core, ``scorer_small`` a wider side halo at the
 lanes' pin edges, and the tree lane has its macros placed by hand
 (``syn/tree_lane_macros.tcl``) in a fixed die of 161.28 um x 181.44 um, with
-a 20 ps hold-repair margin and more global-routing congestion iterations
-(see Results).
+the leaf macro against the core edge (see Results).
 
 Every pin of the ASAP7 fakeram and fakeregfile macros is on M4 at the
 macro's left edge (210 pins on the 33.6 um edge of ``fakeregfile_128x64``),
@@ -375,8 +374,8 @@ to the first global route, once with and once without the repair after it
 flow's own, first after the repair and then after the power recovery, which
 the flow runs in every case and which refuses any overflow. So the stock
 flow cannot hand a congested global route to the detailed router, and the
-lane needs a placement whose global routing converges. The settings of the
-last rerun are the ones in ``syn/pnr.mk``.
+lane needs a placement whose global routing converges. Those global-routing
+settings were taken out of ``syn/pnr.mk`` again.
 
 ``scorer_small`` (``hbd_scorer`` at the small build, with the current scorer
 and lanes and ``MACRO_PLACE_HALO`` widened at the lanes' pin edges) finished

@@ -49,15 +49,8 @@ pnr_par_features_flux  := $(PNR_DEFAULT) AGE_W 79 T_TOK 1 T_HIST 3 T_MIN 10 T_LO
 # fixed die is under half the area of a 250 um die, on which the detailed
 # router ran out of memory, and still holds the 167 um leaf macro and the
 # 5,004 ports.
-# Global routing leaves what overflow remains after its 30 congestion
-# iterations to the detailed router, and the repair after global routing,
-# whose incremental reroute refuses any overflow, is skipped. The placement
-# with the leaf macro at the core edge ended global routing with 59
-# overflowed edges on M4 to M7, and 100 iterations were still running after
-# 20 minutes. Setup slack after global routing was over 900 ps.
 pnr_opt_tree_lane      := CORE_UTILIZATION= DIE_AREA="0 0 161.28 181.44" CORE_AREA="1.08 1.08 160.2 180.36" \
-                          MACRO_PLACEMENT_TCL=$(abspath syn/tree_lane_macros.tcl) SKIP_INCREMENTAL_REPAIR=1 \
-                          GLOBAL_ROUTE_ARGS="-congestion_iterations 30 -congestion_report_iter_step 5 -allow_congestion -verbose"
+                          MACRO_PLACEMENT_TCL=$(abspath syn/tree_lane_macros.tcl)
 pnr_top_scorer_small   := hbd_scorer
 pnr_par_scorer_small   := $(PNR_SMALL)
 # The lanes' register-file macros have every pin on one side edge, so a wide
