@@ -138,9 +138,8 @@ development machine.
 | record-buffer overflow with AW, W or B held in record modes 0, 1 and 2 | the first 9 records written and the rest dropped and counted | no record lost uncounted | `make test` (top_*: records_hold) |
 | scrub pass time | 2 x W x SCRUB_INT cycles at intervals 1, 2 and 8 | one word every SCRUB_INT cycles | `make test` (model_store) |
 | code coverage | 100.0 % of 3,520 lines and 99.95 % of 2,075 branches (1 not reached), 13 exclusions with reasons, every cover point hit | 90 % of lines and of branches | `make coverage` |
-| mutation campaign | 29 of 30 killed, 1 waived (m14), none survived | a survivor gets a test, at most two waived | `make mutants` |
-| m12 on its own injector unit test and m14 proved equivalent at the small and default builds, after that campaign | m12 killed, m14 equivalent (2 passed, 0 failed, 261 s wall) | a survivor gets a test or a proof | `dv/mutants/run.sh m12 m14` |
-| `make ci` wall time | 51 minutes on a clean clone with a cold compiler cache, with a full synthesis and five layouts sharing the machine (8,247,901 checks passed, 53 top-level tests each at the default and small builds, 30 proofs) | about 30 minutes | `.ci/run` |
+| mutation campaign | 29 of 30 killed, 1 proved equivalent (m14), none survived or waived | a survivor gets a test or a proof, at most two waived | `make mutants` |
+| `make ci` wall time | 31 minutes (1,843 s) on a clean clone with an empty HOME, held to 4 cores, with three layouts sharing the machine (8,300,076 checks passed, 71 top-level tests each at the default and small builds, 5 middle, 6 large, 30 proofs) | about 30 minutes | `.ci/run` |
 
 ## Synthesis
 
