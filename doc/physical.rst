@@ -330,6 +330,16 @@ table, and a unit whose RTL changed later is reported at that state.
      - 37
      - 0
      - 0
+   * - ``history``
+     - main 6e40266
+     - 3,168
+     - 15
+     - 1,356
+     - 82
+     - 1,662
+     - 9.8
+     - 0
+     - 0
 
 Every row passes. Before ``syn/pnr_sta.tcl`` sorted the paths by slack, the
 start and end points it printed were those of the first path group, which is
@@ -341,7 +351,8 @@ a counter register, and that of ``model_store`` from the ``reg_load_cmd``
 input to the ``mnt_req_addr`` outputs, which carries both port delays
 because the unit is laid out alone.
 
-The ``ingress``, ``model_store`` and ``regs`` rows are at the current RTL.
+The ``ingress``, ``model_store``, ``regs`` and ``history`` rows are at the current RTL. The
+``history`` run repaired hold without the 20 ps margin, which was added later.
 
 ``tree_lane`` has no row yet. The run with the earlier floorplan was
 stopped in global routing (see Floorplan settings). The first run of the
@@ -387,7 +398,8 @@ run it was stopped as detailed routing began, for the same reason.
 
 The detailed router holds 3.5 to 5 GB even for the 12,000-cell units
 (``regs``, ``model_store``, ``recorder``). ``history`` was stopped by the
-out-of-memory killer in its first detailed-routing pass at 3 GB.
+out-of-memory killer in its first detailed-routing pass at 3 GB and
+finished when started again from its global-routing database.
 ``ensemble`` (30,267 cells, 8 GB in detailed routing) and ``log2`` were
 stopped before or early in detailed routing to make room for the lane, here
 and in an earlier run. ``div`` and ``features_flux`` were not started. The

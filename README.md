@@ -213,6 +213,7 @@ violation and a TNS of 0 at both corners. Slack is in ps.
 | mul_43x43 | A_W 43, B_W 43 | current | 11,984 | 0 | 1,262 | 64 | 1,796 | 30 |
 | mul_34x52 | A_W 34, B_W 52 | current | 11,731 | 0 | 1,164 | 55 | 1,793 | 25 |
 | regs | default build | current | 12,364 | 0 | 800 | 82 | 1,063 | 37 |
+| history | default build, `PREV_AT 3`, `MIN_AT 10` | current | 3,168 | 15 | 1,356 | 82 | 1,662 | 9.8 |
 
 Not signed off yet:
 
@@ -237,10 +238,8 @@ Not signed off yet:
   hold violation after global routing). Its detailed routing was stopped by
   the out-of-memory killer at 12 GB in its first pass, while the lane's
   detailed routing held another 12 GB of the machine's 24 GB.
-- `history` was stopped by the out-of-memory killer in its first
-  detailed-routing pass at 3 GB, and `ensemble` and `log2` were stopped
-  before or early in detailed routing to make room in memory for the lane,
-  here and in an earlier run. `div` and `features_flux` were not started.
+- `ensemble` and `log2` were stopped before or early in detailed routing to
+  make room in memory for the lane, here and in an earlier run. `div` and `features_flux` were not started.
   The detailed router of this OpenROAD version holds 3.5 to 5 GB even for
   the 12,000-cell units, so at most one large and three small layouts fit
   on the machine at a time.
@@ -273,10 +272,11 @@ found by a test, a probe or by reasoning.
   of them the threshold sits exactly on a test tile's value, because LOGFLUX_A
   is a function of the integer N_A and a quantile taken between repeated
   training values can land on it.
-- Timing closure with layout is incomplete. `make pnr` has signed off 16
-  units, 15 of them at the current RTL, but not the tree lane, the small-build scorer, the ensemble, log2,
-  the divider, the history and the feature engine's flux unit, and the
-  recorder row predates the ring write pointer change (see Layout). The
+- Timing closure with layout is incomplete. `make pnr` has signed off 17
+  units, 16 of them at the current RTL, but not the tree lane, the
+  small-build scorer, the ensemble, log2, the divider and the feature
+  engine's flux unit, and the recorder row predates the ring write pointer
+  change (see Layout). The
   recorder at the current RTL routed with a BC hold slack of -7.6 ps (TNS
   -231.8 ps) on the paths from its RAM wrapper's write buffer into the
   register-file macros' write-data pins, the same 50 ps macro hold time that the lane missed by
