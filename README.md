@@ -221,7 +221,7 @@ Not signed off yet:
   4 um from the core edge) routed completely: global routing without
   overflow, detailed routing converged in 57 minutes at 12 GB, every net
   routed, WC setup +1,074 ps and hold +51 ps, BC setup +1,394 ps. It fails
-  sign-off twice. The BC hold slack is -7.8 ps (TNS -19.4 ps) from a
+  sign-off on two counts. The BC hold slack is -7.8 ps (TNS -19.4 ps) from a
   maintenance write-data flop to a register-file macro's write-data pin,
   whose Liberty hold time is 50 ps, and the flow's final report stops on a
   2 um strip of rows beside the leaf macro whose VSS rails reach no power
@@ -239,8 +239,8 @@ Not signed off yet:
   the out-of-memory killer at 12 GB in its first pass, while the lane's
   detailed routing held another 12 GB of the machine's 24 GB.
 - `ensemble` and `log2` were stopped before or early in detailed routing to
-  make room in memory for the lane, here and in an earlier run. `div` and `features_flux` were not started.
-  The detailed router of this OpenROAD version holds 3.5 to 5 GB even for
+  make room in memory for the lane, here and in an earlier run, and `div`
+  and `features_flux` were not started. The detailed router of this OpenROAD version holds 3.5 to 5 GB even for
   the 12,000-cell units, so at most one large and three small layouts fit
   on the machine at a time.
 
