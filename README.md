@@ -127,7 +127,7 @@ development machine.
 | features correctly rounded against double precision | 99.9997 % of 371,460, worst 0.50004 LSB (one DLOGMIN value next to a tie) | at least 99.9 %, none over 1 LSB | `make accuracy` |
 | decisions in the CI sets | accuracy 100 % of 1,280 (default and small), stress 99.92 % of 1,280 (one disagreement each) | at least 99.9 % | `make test` (top_default, top_small) |
 | two 4096 x 4096 frames | 128 of 128 decisions agree, every record and trigger equal to the model | | `dv/tb/run.sh default full4k` |
-| small-build netlist (263,536 cells, at 604ef46, before the kept swap request and the ring write pointer fix) | control outputs known 64 cycles after reset from X, `apb_prdata` known in 24 reads, `main` 2,107 passed, 0 failed | the RTL's result | `make gates` |
+| small-build netlist (264,797 cells, current RTL) | control outputs known 64 cycles after reset from X, `apb_prdata` known in 24 reads, `main` 2,107 passed, 0 failed | the RTL's result | `make gates` |
 | log2 unit error | at most 0.293 x 2^-32 over 718,545 inputs | below 2^-32 | `make test` (log2) |
 | log2 features exact in the feature unit test | 100 % (default, small, large) | at least 99.9 % | `make test` (features) |
 | scores equal to onnxruntime on the block's features | every valid record | | `make test` (top_*: onnx) |
@@ -246,17 +246,14 @@ Not signed off yet:
 
 The glue logic of `hbd_moments` and `hbd_features` is laid out in no unit.
 
-`make gates` synthesizes the small build (263,536 cells at 604ef46, with the
-maintenance queue and before the kept swap request and the ring write
-pointer fix) and starts the netlist from X in Icarus with the ASAP7 cell
-models. Every control output
+`make gates` synthesizes the small build (264,797 cells at the current RTL)
+and starts the netlist from X in Icarus with the ASAP7 cell models. Every control output
 (`trigger_o`, `irq_o` and every valid, ready and response output) is known
 for 64 cycles after reset, and `apb_prdata` is known and as expected in 24
 register reads. The `main` test then passes on the netlist flattened from
 the Liberty functions in Verilator (2,107 passed, 0 failed, 432 of 432
 decisions equal to the double-precision ensemble, 448 of 448 onnx scores).
-The run took 44 minutes. Two runs at the later RTL were stopped before
-their Verilator build to make room in memory for the layouts. An earlier failure of this run was in
+The run took 28 minutes. An earlier failure of this run was in
 the flattening, not the netlist: the macro models were inlined without
 `proc`, so no macro memory was ever written.
 
@@ -293,13 +290,9 @@ found by a test, a probe or by reasoning.
   implementation notes, Fast-corner arcs).
 - The gate-level Verilator run of `make gates` is two-state and zero-delay
   and has no bound checkers, and X is checked only in the Icarus reset run.
-  The run takes 45 to 80 minutes on the shared machine, most of it the
-  Verilator build of the flat netlist, which holds about 8.6 GB. Its last
-  complete run was at 604ef46, so the kept swap request (one flop in the
-  register block) and the ring write pointer read as 0 during the
-  configuration pulse (one multiplexer in the recorder) have not been run
-  through it, because the layouts running at the time left no room for that
-  build.
+  The run takes 28 to 80 minutes on the shared machine, most of it the
+  Verilator build of the flat netlist, which holds about 8.6 GB, so it
+  cannot run beside a large layout on this machine.
 - The full design is synthesized and timed only before placement (`make
   synth`), and the unit rows of the synthesis table predate the maintenance
   queue (see Synthesis). Keeping the lane hierarchy raised the full design from
