@@ -278,7 +278,9 @@ found by a test, a probe or by reasoning.
   -231.8 ps) on the paths from its RAM wrapper's write buffer into the
   register-file macros' write-data pins, the same 50 ps macro hold time that the lane missed by
   7.8 ps, so hold is now repaired with a 20 ps margin in every layout
-  (`syn/config.mk`). The rows above were run without that margin.
+  (`syn/config.mk`). The rows above were run without that margin. The
+  recorder's rerun with the margin was in detailed routing when this was
+  written.
   Before the table's path report was sorted by slack, it named the first
   path group's worst path (a recovery or removal check from `rst_n`), so
   the older rows' path names, such as the recorder's 1.5 ps removal check,
