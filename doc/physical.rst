@@ -191,13 +191,13 @@ table, and a unit whose RTL changed later is reported at that state.
      - 0
      - 0
    * - ``recorder``
-     - main 6cc11af
-     - 15,312
+     - main 6e40266
+     - 15,521
      - 4
-     - 797
-     - 72
-     - 1,374
-     - 1.5
+     - 697
+     - 56
+     - 943
+     - 2.2
      - 0
      - 0
    * - ``trigger``
@@ -351,8 +351,12 @@ a counter register, and that of ``model_store`` from the ``reg_load_cmd``
 input to the ``mnt_req_addr`` outputs, which carries both port delays
 because the unit is laid out alone.
 
-The ``ingress``, ``model_store``, ``regs`` and ``history`` rows are at the current RTL. The
-``history`` run repaired hold without the 20 ps margin, which was added later.
+The ``ingress``, ``recorder``, ``model_store``, ``regs`` and ``history``
+rows are at the current RTL. The recorder's first run at this RTL, without
+the hold margin, routed with a BC hold slack of -7.6 ps (TNS -231.8 ps) on
+the paths from its RAM wrapper's write buffer into the register-file
+macros' write-data pins. Its rerun with the 20 ps margin passes with 2.2 ps
+there. Only the ``recorder`` row was run with the margin.
 
 ``tree_lane`` has no row yet. The run with the earlier floorplan was
 stopped in global routing (see Floorplan settings). The first run of the

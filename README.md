@@ -199,7 +199,7 @@ violation and a TNS of 0 at both corners. Slack is in ps.
 |---|---|---|---:|---:|---:|---:|---:|---:|
 | crc32 | none | current | 1,572 | 0 | 1,333 | 176 | 1,670 | 77 |
 | ingress | default build | current | 4,837 | 0 | 899 | 56 | 1,016 | 30 |
-| recorder | default build | 6cc11af, before the ring write pointer read as 0 during the configuration pulse | 15,312 | 4 | 797 | 72 | 1,374 | 1.5 |
+| recorder | default build | current | 15,521 | 4 | 697 | 56 | 943 | 2.2 |
 | trigger | default build | current | 440 | 0 | 1,585 | 99 | 1,785 | 44 |
 | rst_sync | none | current | 9 | 0 | 1,764 | 73 | 1,861 | 34 |
 | axi_rd | module defaults | current | 1,380 | 0 | 906 | 101 | 1,021 | 46 |
@@ -270,10 +270,9 @@ found by a test, a probe or by reasoning.
   is a function of the integer N_A and a quantile taken between repeated
   training values can land on it.
 - Timing closure with layout is incomplete. `make pnr` has signed off 17
-  units, 16 of them at the current RTL, but not the tree lane, the
-  small-build scorer, the ensemble, log2, the divider and the feature
-  engine's flux unit, and the recorder row predates the ring write pointer
-  change (see Layout). The tree lane misses sign-off after two runs at the
+  units at the current RTL, but not the tree lane, the small-build scorer,
+  the ensemble, log2, the divider and the feature engine's flux unit (see
+  Layout). The tree lane misses sign-off after two runs at the
   current RTL. Its best run was fully routed with BC hold at -7.8 ps and a
   strip of rows without a VSS strap, and the second placed differently and
   did not converge in global routing. The
@@ -281,13 +280,12 @@ found by a test, a probe or by reasoning.
   -231.8 ps) on the paths from its RAM wrapper's write buffer into the
   register-file macros' write-data pins, the same 50 ps macro hold time that the lane missed by
   7.8 ps, so hold is now repaired with a 20 ps margin in every layout
-  (`syn/config.mk`). The rows above were run without that margin. The
-  recorder's rerun with the margin was in detailed routing when this was
-  written.
+  (`syn/config.mk`). The recorder's rerun with the margin passes with only
+  2.2 ps of BC hold slack on those paths, because the detailed routes took
+  18 ps of the margin. The other rows were run without the margin.
   Before the table's path report was sorted by slack, it named the first
   path group's worst path (a recovery or removal check from `rst_n`), so
-  the older rows' path names, such as the recorder's 1.5 ps removal check,
-  may not be the worst path. OpenSTA drops the extra non-unate arc that the
+  the older rows' path names may not be those of the worst path. OpenSTA drops the extra non-unate arc that the
   ASAP7 fast-corner library gives its XOR, XNOR and
   half-adder cells (STA-1111) and times their conditional arcs only. On the
   tree lane, timing with the fast-corner library alone gave up to 5.5 ps
