@@ -275,8 +275,8 @@ found by a test, a probe or by reasoning.
   Layout). The tree lane misses sign-off after two runs at the
   current RTL. Its best run was fully routed with BC hold at -7.8 ps and a
   strip of rows without a VSS strap, and the second placed differently and
-  did not converge in global routing. The
-  recorder at the current RTL routed with a BC hold slack of -7.6 ps (TNS
+  did not converge in global routing. The recorder's first run at the
+  current RTL, without a margin, routed with a BC hold slack of -7.6 ps (TNS
   -231.8 ps) on the paths from its RAM wrapper's write buffer into the
   register-file macros' write-data pins, the same 50 ps macro hold time that the lane missed by
   7.8 ps, so hold is now repaired with a 20 ps margin in every layout
