@@ -12,7 +12,7 @@ PNR_SMALL   := PIXEL_W 12 TILE_MAX 64 LANES 4 TREES 64 DEPTH 4
 PNR_UNITS := crc32 ingress recorder rst_sync trigger axi_rd injector regs model_store \
              moments_beat moments_seg moments_acc moments_mul history \
              mul_34x52 mul_43x43 div log2 features_adder features_flux \
-             tree_lane ensemble scorer_small
+             tree_lane ensemble scorer_small moments_small features_small
 
 pnr_top_crc32          := hbd_crc32
 pnr_par_crc32          :=
@@ -48,14 +48,21 @@ pnr_par_features_flux  := $(PNR_DEFAULT) AGE_W 79 T_TOK 1 T_HIST 3 T_MIN 10 T_LO
 # macros are placed by hand with a row channel in front of every pin edge. The
 # fixed die is under half the area of a 250 um die, on which the detailed
 # router ran out of memory, and still holds the 167 um leaf macro and the
-# 5,004 ports.
-pnr_opt_tree_lane      := CORE_UTILIZATION= DIE_AREA="0 0 161.28 181.44" CORE_AREA="1.08 1.08 160.2 180.36" \
+# 5,004 ports. The core's right edge is the first site boundary past the
+# leaf macro, so no strip of rows is left beside it.
+pnr_opt_tree_lane      := CORE_UTILIZATION= DIE_AREA="0 0 157.086 181.44" CORE_AREA="1.08 1.08 156.006 180.36" \
                           MACRO_PLACEMENT_TCL=$(abspath syn/tree_lane_macros.tcl)
 pnr_top_scorer_small   := hbd_scorer
 pnr_par_scorer_small   := $(PNR_SMALL)
 # The lanes' register-file macros have every pin on one side edge, so a wide
 # side halo keeps a row channel in front of each pin edge for escape routes.
 pnr_opt_scorer_small   := CORE_UTILIZATION=30 MACRO_PLACE_HALO="10 2"
+# The moments and feature units are laid out whole at the small build, so
+# that the paths between their sub-units are timed after routing.
+pnr_top_moments_small  := hbd_moments
+pnr_par_moments_small  := $(PNR_SMALL)
+pnr_top_features_small := hbd_features
+pnr_par_features_small := $(PNR_SMALL)
 $(foreach unit,ingress recorder trigger injector regs model_store moments_beat tree_lane ensemble,\
   $(eval pnr_top_$(unit) := hbd_$(unit))$(eval pnr_par_$(unit) := $(PNR_DEFAULT)))
 

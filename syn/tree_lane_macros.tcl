@@ -3,9 +3,9 @@
 # and the macros block M1 to M4. Each macro is therefore placed in R0 with a
 # row channel of about 18 um to its left, so the pin edge never faces another
 # macro. The y origins are multiples of 2.16 um, which keeps every M4 pin on
-# a track and every macro edge on the row grid. The leaf macro's right edge
-# meets the core edge, because a 2 um strip of rows beside it had no power
-# strap and failed the flow's VSS connectivity check.
+# a track and every macro edge on the row grid. The core ends 28 nm past the
+# leaf macro's right edge, because a 2 um strip of rows beside it had no
+# power strap and failed the flow's VSS connectivity check.
 # Keys are {level row col} of the level memories, or leaf. Locations are
 # lower-left corners in um.
 set lane_macro_sites {
@@ -27,7 +27,7 @@ set lane_macro_sites {
   {1 0 0} {98.064 133.92}
   {1 0 1} {98.064 149.04}
   {0 0 0} {98.064 164.16}
-  leaf    {139.860 6.48}
+  leaf    {135.648 6.48}
 }
 
 # PLACE
