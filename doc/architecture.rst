@@ -427,3 +427,53 @@ These rules sit between units and are not visible at the ports.
   ``rd_rsp_err`` for a beat with a non-OKAY response and ``rd_rsp_last`` on
   the transfer's last beat. ``rd_abort`` stops the transfer, and beats of
   bursts already issued are then drained and dropped.
+
+Known limits
+------------
+
+These follow from the design and were found by reading it against the
+specification. No test shows a failure from any of them.
+
+- The scrubber reads one word a cycle only while the lane memories'
+  maintenance read latency is at most 6 cycles. The scorer's is 5 when no
+  tree evaluation holds its queue.
+- The scrub hold-back per scored tile (specification, Model store) was
+  argued for the maintenance queue, not measured. The scrubber counts a
+  correction at the memory write, because an earlier count at the queue's
+  acceptance counted rewrites that were never written.
+- A scrub rewrite that the queue took before a load started into its bank,
+  or before an uncorrectable find emptied it, is not counted but is still
+  written into the bank's memory ahead of the loader's first write. This is
+  harmless only because a successful load writes every word of the bank and
+  a failed one leaves it EMPTY.
+- The model store's maintenance request reaches the scorer's skid buffer
+  combinationally (scrubber choice and port arbiter, then the buffer's
+  flops). Only those central flops load it, and the nets from the buffer to
+  the lanes start at its registers.
+- The scorer's reference copy of the maintenance request follows the tag
+  pipeline's read schedule (``sc_job_s``), while each lane follows its own
+  registered copy of ``sc_read_next``. The two are equal by construction and
+  compared only in simulation (``a_lane_first_copy``, ``a_copy_agrees``), so a
+  change to the level-0 read enable must keep ``sc_job_s[0]`` the registered
+  image of ``sc_read_next[0]``.
+- During a long feature injection with 16 or more slots per tile, the lane
+  memories are busy in almost every cycle, and loader writes and scrub
+  accesses get only the gaps at frame tokens. A load started then can take
+  far longer than usual. It is not a hang, because the injection ends, and
+  nothing measures it.
+- The ingress line checks rely on the live set arriving exactly two cycles
+  after its request (``a_ctx_answer``, in simulation only). The history keeps
+  stale RAM data in its previous-entry registers for a tile with no history,
+  which every use masks with ``hist_none``.
+- The loader reads ``ECC_INJ`` and ``ECC_INJ_WORD`` when it writes the word,
+  while the model takes them at the ``CTRL.LOAD`` command, so the two differ
+  if software changes them during a load. ``ECC_INJ.ARM`` is cleared one
+  cycle after the faulted word is written, so an ``ECC_INJ`` write at that
+  edge is lost, and a write with a partial byte strobe merges the read value
+  of ``ARM``, so a write at that edge can re-arm it. No test writes
+  ``ECC_INJ`` during a load.
+- A ``RING_RD`` value at or above ``RING_SIZE``, and a change of
+  ``RING_BASE`` or ``RING_SIZE`` while ``REC_BUSY`` is 1, have no specified
+  outcome.
+- The RAM wrappers' write-buffer valid flag and macro output flag are not
+  reset, which matters only before the first clock edge.

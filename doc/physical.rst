@@ -10,6 +10,120 @@ the same constraints (``syn/constraint.sdc``), which put a 2,778 ps clock on
 port. The three largest units are split into their sub-units, and the scorer
 is laid out at the small build only.
 
+Synthesis
+---------
+
+``make synth-units`` synthesizes each unit alone through the flow's synthesis
+step with the ASAP7 macros (``-DHBD_ASAP7``) and times the unplaced netlist at
+the slow corner with ``syn/constraint.sdc``. ``make synth`` does the same for
+the whole default build. Each tree lane keeps its hierarchy through
+synthesis, so that its registered copies of the shared read and maintenance
+signals are not merged again. Before placement only data pins are timed,
+because resets are unbuffered until then.
+
+.. list-table:: Unplaced units at the default build (``make synth-units``)
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - flops
+     - macros
+     - worst setup slack (ps)
+   * - ``hbd_ingress``
+     - 3,723
+     - 1,014
+     - 0
+     - 961
+   * - ``hbd_moments``
+     - 59,025
+     - 9,322
+     - 0
+     - 615
+   * - ``hbd_mul_wide`` 43 x 52
+     - 14,755
+     - 834
+     - 0
+     - 1,263
+   * - ``hbd_div`` 88/87
+     - 40,871
+     - 10,607
+     - 0
+     - 1,517
+   * - ``hbd_log2``
+     - 21,922
+     - 2,696
+     - 0
+     - 1,515
+   * - ``hbd_features`` (with history)
+     - 101,980
+     - 20,341
+     - 15
+     - 1,067
+   * - ``hbd_tree_lane``
+     - 14,112
+     - 680
+     - 19
+     - 1,364
+   * - ``hbd_scorer`` (16 lanes)
+     - 279,241
+     - 22,921
+     - 322
+     - 845
+   * - ``hbd_ensemble``
+     - 30,267
+     - 5,537
+     - 0
+     - 851
+   * - ``hbd_model_store``
+     - 11,733
+     - 2,048
+     - 0
+     - 806
+   * - ``hbd_recorder``
+     - 14,419
+     - 2,750
+     - 4
+     - 1,054
+   * - ``hbd_regs``
+     - 11,625
+     - 2,105
+     - 0
+     - 971
+   * - ``hbd_crc32``
+     - 1,461
+     - 32
+     - 0
+     - 1,499
+
+The unit rows were run before the maintenance queue (skid buffer, per-lane
+request copies and the two-stage read response), the registered issue flags
+and the held header check, which change ``hbd_scorer``, ``hbd_tree_lane`` and
+``hbd_model_store``. Those units were synthesized again only inside the full
+build. Keeping the lane hierarchy raised the full design from 470,416 cells
+(an earlier diagnostic run) to over 500,000, and the cause was not analysed.
+
+``make synth`` on the full default build gave 518,470 cells,
+68,843 flops and 341 macros with the flow's stock memory limit, and a worst
+setup slack of +459 ps (TNS 0) on the path from ``apb_paddr[5]`` to a counter
+register of ``hbd_regs``. It took about 90 minutes on the loaded machine. It
+was run before the two fixes of the release review (Design review, Release
+review, rows 18 and 19), which change the register block and the recorder.
+
+Timing limits
+-------------
+
+- Timing is shown at the default parameters only. At ``TILE_MAX`` 1024 the
+  moment accumulator halves grow from 26 to 28 bits (the accumulator has
+  219 ps of setup slack after layout at the default build), and the divider
+  grows to 94/93 bits.
+- The scorer is laid out at the small build at most, so the default build's
+  lane array is timed only before placement. Each level's feature-vector
+  register drives the 32:1 feature multiplexer of all 16 lanes without a
+  per-lane copy (about 74,000 flops would be needed, and one copy per group
+  of four lanes about 18,400). The read enables and prefixes that every lane
+  copies come straight from scorer flops, and their fan-out to 16 lanes has
+  not been timed after placement either.
+
 Layout
 ------
 
@@ -148,6 +262,11 @@ flow's synthesis and runs two checks on the netlist:
 
 The bound checkers of ``dv/bind`` refer to RTL signals that the flat netlist
 does not keep, so the gate-level test runs without them.
+
+The gate-level Verilator run is two-state and zero-delay and has no bound
+checkers, and X is checked only in the Icarus reset run. It takes 28 to 80
+minutes on the shared machine, most of it the Verilator build of the flat
+netlist, which holds about 8.6 GB, so it cannot run beside a large layout.
 
 Results
 -------

@@ -92,20 +92,23 @@ def main():
         return 2
     work = Path(sys.argv[1])
     rows = []
-    failed = False
+    missing = {}
     for unit in sys.argv[2:]:
         result = read_unit(work, unit)
         if isinstance(result, list):
-            for reason in result:
-                print(f"{unit}: {reason}")
-            failed = True
-            continue
-        rows.append(result)
+            missing[unit] = result
+        rows.append((unit, result))
 
     print("| unit | cells | flops | macros | core (um2) | util (%) "
           "| WC setup | WC hold | BC setup | BC hold | TNS WC/BC | DRC | unrouted | result |")
     print("|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|")
-    for row in rows:
+    failed = False
+    for unit, row in rows:
+        # A unit without a finished run is a failing row.
+        if unit in missing:
+            failed = True
+            print(f"| {unit} | | | | | | | | | | | | | FAIL (no finished run) |")
+            continue
         wc = row["corners"]["WC"]
         bc = row["corners"]["BC"]
         verdict = "pass" if passes(row) else "FAIL"
@@ -115,12 +118,17 @@ def main():
               f"| {bc[0]:.1f} | {bc[2]:.1f} | {wc[1] + wc[3]:.1f}/{bc[1] + bc[3]:.1f} "
               f"| {row['drc']} | {row['unrouted']} | {verdict} |")
     print("Slack and TNS in ps, TNS summed over setup and hold.")
-    for row in rows:
+    for unit, reasons in missing.items():
+        for reason in reasons:
+            print(f"{unit}: {reason}")
+    for unit, row in rows:
+        if unit in missing:
+            continue
         for corner, (setup, _, hold, _, ends) in row["corners"].items():
             if setup < 0:
-                print(f"{row['unit']} {corner}: setup {setup:.1f} ps from {ends[0]} to {ends[1]}")
+                print(f"{unit} {corner}: setup {setup:.1f} ps from {ends[0]} to {ends[1]}")
             if hold < 0:
-                print(f"{row['unit']} {corner}: hold {hold:.1f} ps from {ends[2]} to {ends[3]}")
+                print(f"{unit} {corner}: hold {hold:.1f} ps from {ends[2]} to {ends[3]}")
     return 1 if failed else 0
 
 
