@@ -945,6 +945,7 @@ int hbd_ref_reg_expect(const hbd_ref_t *r, uint32_t addr, uint32_t *value, uint3
             (uint32_t)r->bank[0].state << 8 | (uint32_t)r->bank[1].state << 12 |
             (uint32_t)r->bank[0].corrupt << 16 | (uint32_t)r->bank[1].corrupt << 17;
         if (r->ing == ING_DROP) m &= ~(1u << 5);
+        if (r->inflight == 0 && ref_tile_record_pending(r)) m &= ~(1u << HBD_STAT_REC_BUSY);
         for (int b = 0; b < 2; b++) {
           if (ref_corrupt_open(r, b)) m &= ~(1u << (16 + b));
           if (ref_ready_loss_open(r, b)) m &= ~(7u << (HBD_STAT_BANK0_LSB + 4 * b));

@@ -277,5 +277,6 @@ void ref_frame_record(hbd_ref_t *r, const ctx_t *c, const tile_t *t, int win,
 void ref_flush_records(hbd_ref_t *r, uint64_t cycle);
 void ref_mask_inj_frames(hbd_ref_t *r, int inj_id);
 void ref_free_records(hbd_ref_t *r);
+int ref_tile_record_pending(const hbd_ref_t *r);
 
 #endif

@@ -43,6 +43,14 @@ void ref_free_records(hbd_ref_t *r) {
 
 int hbd_ref_rec_pending(const hbd_ref_t *r) { return r->inflight + r->pending.count; }
 
+/* The block can make a tile record before the model's making edge, so a
+   tile record still pending may already be in the block's buffer. */
+int ref_tile_record_pending(const hbd_ref_t *r) {
+  for (const rec_t *e = r->pending.head; e; e = e->next)
+    if ((e->w[0] & 0xFFu) == REC_TILE) return 1;
+  return 0;
+}
+
 /* RECORD ASSEMBLY */
 static rec_t *rec_new(hbd_ref_t *r, const ctx_t *c, uint64_t make) {
   rec_t *e = (rec_t *)calloc(1, sizeof(*e));
