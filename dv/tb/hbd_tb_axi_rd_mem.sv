@@ -16,6 +16,41 @@ module hbd_tb_axi_rd_mem (
 
   import hbd_tb_pkg::*;
 
+  // The SV env's memory serves the port, or the C++ one while a C++ test runs.
+  function automatic bit ready(int channel);
+    if (hbd_tb_env_pkg::sv_mode) return hbd_tb_env_pkg::memory.ready(channel);
+    return tb_ready(channel);
+  endfunction
+
+  function automatic int latency();
+    if (hbd_tb_env_pkg::sv_mode) return hbd_tb_env_pkg::memory.rd_latency();
+    return tb_rd_latency();
+  endfunction
+
+  function automatic void log_burst(int addr, int len);
+    if (hbd_tb_env_pkg::sv_mode) hbd_tb_env_pkg::memory.rd_burst(addr, len);
+    else tb_rd_burst(addr, len);
+  endfunction
+
+  function automatic int read_beat(int addr, int beat, int len, output bit [127:0] data);
+    if (hbd_tb_env_pkg::sv_mode) begin
+      hbd_tb_env_pkg::memory.rd_position(beat, len);
+      return hbd_tb_env_pkg::memory.read(addr, data);
+    end
+    tb_rd_position(beat, len);
+    return tb_mem_read(addr, data);
+  endfunction
+
+  function automatic bit last_flag(bit last);
+    if (hbd_tb_env_pkg::sv_mode) return hbd_tb_env_pkg::memory.rlast(last);
+    return tb_rlast(last);
+  endfunction
+
+  function automatic int response_id();
+    if (hbd_tb_env_pkg::sv_mode) return hbd_tb_env_pkg::memory.resp_id(CH_R);
+    return tb_resp_id(CH_R);
+  endfunction
+
   localparam int QUEUE_MAX = 8;  // accepts more than the master may issue
   localparam int BEAT_BYTES = 16;
 
@@ -47,8 +82,8 @@ module hbd_tb_axi_rd_mem (
 
       // ADDRESS
       if (arvalid && arready) begin
-        queue.push_back('{int'(araddr), int'(arlen), now + longint'(tb_rd_latency())});
-        tb_rd_burst(int'(araddr), int'(arlen));
+        queue.push_back('{int'(araddr), int'(arlen), now + longint'(latency())});
+        log_burst(int'(araddr), int'(arlen));
       end
 
       // DATA
@@ -62,23 +97,22 @@ module hbd_tb_axi_rd_mem (
       end
 
       if (!rvalid || rready) begin
-        if (queue.size() > 0 && now >= queue[0].ready_at && tb_ready(CH_R)) begin
+        if (queue.size() > 0 && now >= queue[0].ready_at && ready(CH_R)) begin
           bit [127:0] data;
           int resp;
-          tb_rd_position(beat, queue[0].len);
-          resp = tb_mem_read(queue[0].addr + BEAT_BYTES * beat, data);
+          resp = read_beat(queue[0].addr + BEAT_BYTES * beat, beat, queue[0].len, data);
           rvalid <= 1'b1;
           rdata <= data;
           rresp <= resp[1:0];
           beat_last = beat == queue[0].len;
-          rlast <= tb_rlast(beat_last);
-          rid <= 4'(tb_resp_id(CH_R));
+          rlast <= last_flag(beat_last);
+          rid <= 4'(response_id());
         end else begin
           rvalid <= 1'b0;
         end
       end
 
-      arready <= queue.size() < QUEUE_MAX - 1 && tb_ready(CH_AR);
+      arready <= queue.size() < QUEUE_MAX - 1 && ready(CH_AR);
     end
   end
 

@@ -21,6 +21,42 @@ module hbd_tb_axi_wr_mem (
   // Bit 0 holds AWREADY low, bit 1 WREADY, bit 2 BVALID, for as long as the test asks.
   import "DPI-C" context function int tb_wr_hold();
 
+  // The SV env's memory serves the port, or the C++ one while a C++ test runs.
+  function automatic bit ready(int channel);
+    if (hbd_tb_env_pkg::sv_mode) return hbd_tb_env_pkg::memory.ready(channel);
+    return tb_ready(channel);
+  endfunction
+
+  function automatic int latency();
+    if (hbd_tb_env_pkg::sv_mode) return hbd_tb_env_pkg::memory.wr_latency();
+    return tb_wr_latency();
+  endfunction
+
+  function automatic int hold_mask();
+    if (hbd_tb_env_pkg::sv_mode) return hbd_tb_env_pkg::memory.hold;
+    return tb_wr_hold();
+  endfunction
+
+  function automatic void take_beat(bit [127:0] data, bit [15:0] strb, bit last);
+    if (hbd_tb_env_pkg::sv_mode) hbd_tb_env_pkg::memory.wbeat(data, strb, last);
+    else tb_mem_wbeat(data, int'(strb), last);
+  endfunction
+
+  function automatic int answer(int addr);
+    if (hbd_tb_env_pkg::sv_mode) return hbd_tb_env_pkg::memory.wburst(addr);
+    return tb_mem_wburst(addr);
+  endfunction
+
+  function automatic void clear();
+    if (hbd_tb_env_pkg::sv_mode) hbd_tb_env_pkg::memory.wr_reset();
+    else tb_wr_reset();
+  endfunction
+
+  function automatic int response_id();
+    if (hbd_tb_env_pkg::sv_mode) return hbd_tb_env_pkg::memory.resp_id(CH_W);
+    return tb_resp_id(CH_W);
+  endfunction
+
   localparam int HOLD_AW = 0;
   localparam int HOLD_W = 1;
   localparam int HOLD_B = 2;
@@ -39,7 +75,7 @@ module hbd_tb_axi_wr_mem (
       response_due = 1'b0;
       response_at = 0;
       now = 0;
-      tb_wr_reset();
+      clear();
       awready <= 1'b0;
       wready <= 1'b0;
       bvalid <= 1'b0;
@@ -47,13 +83,13 @@ module hbd_tb_axi_wr_mem (
       bid <= 4'd0;
     end else begin
       now  = now + 1;
-      hold = tb_wr_hold();
+      hold = hold_mask();
 
       // ADDRESS AND DATA
       // Data is taken before its address too, as the master may send it first.
       if (awvalid && awready) addr_queue.push_back(int'(awaddr));
       if (wvalid && wready) begin
-        tb_mem_wbeat(wdata, int'(wstrb), wlast);
+        take_beat(wdata, wstrb, wlast);
         if (wlast) data_done = data_done + 1;
       end
 
@@ -61,22 +97,22 @@ module hbd_tb_axi_wr_mem (
       if (bvalid && bready) bvalid <= 1'b0;
       if (!response_due && addr_queue.size() > 0 && data_done > 0) begin
         response_due = 1'b1;
-        response_at  = now + longint'(tb_wr_latency());
+        response_at  = now + longint'(latency());
       end
       if (response_due && now >= response_at && !hold[HOLD_B] && (!bvalid || bready)) begin
         int resp;
-        resp = tb_mem_wburst(addr_queue.pop_front());
+        resp = answer(addr_queue.pop_front());
         bvalid <= 1'b1;
         bresp  <= resp[1:0];
-        bid    <= 4'(tb_resp_id(CH_W));
+        bid    <= 4'(response_id());
         data_done = data_done - 1;
         response_due = 1'b0;
       end
 
       // The random draw is taken in every cycle, so a hold leaves the
       // sequence of the other tests unchanged.
-      awready <= tb_ready(CH_AW) && !hold[HOLD_AW];
-      wready  <= tb_ready(CH_W) && !hold[HOLD_W];
+      awready <= ready(CH_AW) && !hold[HOLD_AW];
+      wready  <= ready(CH_W) && !hold[HOLD_W];
     end
   end
 
