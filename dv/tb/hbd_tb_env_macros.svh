@@ -1,0 +1,26 @@
+`ifndef HBD_TB_ENV_MACROS_SVH
+`define HBD_TB_ENV_MACROS_SVH
+
+// Counts a pass, or formats the message and counts a failure
+`define CHECK(ok, args) \
+  begin \
+    if (ok) check_pass(); \
+    else check_fail($sformatf args); \
+  end
+
+// Waits for cond once per edge, as the C++ wait_for does: no edge and no
+// check when cond already holds, else a counted check at the end.
+`define WAIT_FOR(ok, cond, timeout, what) \
+  begin \
+    longint unsigned wait_until__; \
+    wait_until__ = now() + 64'(timeout); \
+    ok = (cond); \
+    if (!ok) begin \
+      do @(edge_event); \
+      while (!(cond) && now() < wait_until__); \
+      ok = (cond); \
+      `CHECK(ok, ("timed out after %0d cycles waiting for %s", 64'(timeout), what)) \
+    end \
+  end
+
+`endif
