@@ -57,9 +57,7 @@ verilator --binary --timing --assert -j "${ACC_BUILD_JOBS:-2}" -Wno-fatal --time
   --x-initial unique --x-assign unique \
   --top-module tb_top --Mdir "$out/obj" -o Vtb_top \
   -f rtl/build_default.f \
-  dv/tb/hbd_tb_pkg.sv dv/tb/hbd_tb_axi_rd_mem.sv dv/tb/hbd_tb_axi_wr_mem.sv dv/tb/tb_top.sv \
-  $binds \
-  dv/tb/tb_*.cpp dv/model/hbd_ref_*.c \
+  -f dv/tb/tb.f $binds \
   -CFLAGS "-O2 -std=c++20 -I$root/dv/model -I$root/sw -I$root/dv/tb" \
   -LDFLAGS -lquadmath \
   > "$out/build.log" 2>&1 || {

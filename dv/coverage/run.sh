@@ -112,9 +112,7 @@ for top in default small; do
   build "top_$top" --timing --assert -j "$jobs" -Wno-fatal --timescale 1ps/1ps \
     --x-initial unique --x-assign unique --top-module tb_top \
     -f "rtl/build_$top.f" -y rtl \
-    dv/tb/hbd_tb_pkg.sv dv/tb/hbd_tb_axi_rd_mem.sv dv/tb/hbd_tb_axi_wr_mem.sv dv/tb/tb_top.sv \
-    $binds \
-    dv/tb/tb_*.cpp dv/model/hbd_ref_*.c \
+    -f dv/tb/tb.f $binds \
     -CFLAGS "-O2 -std=c++20 -I$root/dv/model -I$root/sw -I$root/dv/tb" \
     -LDFLAGS -lquadmath
 done

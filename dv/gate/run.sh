@@ -98,8 +98,7 @@ verilator --binary --timing --assert -j "${GATE_JOBS:-4}" --output-groups 1000 \
   --top-module tb_top --Mdir "$obj" -o Vtb_top \
   $(grep -E '^-G' rtl/build_small.f) \
   dv/gate/hbd_top.v "$out/hbd_top_flat.v" syn/models/*.v \
-  dv/tb/hbd_tb_pkg.sv dv/tb/hbd_tb_axi_rd_mem.sv dv/tb/hbd_tb_axi_wr_mem.sv dv/tb/tb_top.sv \
-  dv/tb/tb_*.cpp dv/model/hbd_ref_*.c \
+  -f dv/tb/tb.f \
   -CFLAGS "-O1 -std=c++20 -I$root/dv/model -I$root/sw -I$root/dv/tb" \
   -LDFLAGS -lquadmath \
   > "$out/build.log" 2>&1

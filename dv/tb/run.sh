@@ -83,10 +83,7 @@ binds=$(ls dv/bind/*.sv)
 verilator --binary --timing --assert -j "${TB_JOBS:-0}" -Wno-fatal --timescale 1ps/1ps \
   --x-initial unique --x-assign unique \
   --top-module tb_top --Mdir "$obj" -o Vtb_top \
-  -f "$flist" \
-  dv/tb/hbd_tb_pkg.sv dv/tb/hbd_tb_axi_rd_mem.sv dv/tb/hbd_tb_axi_wr_mem.sv dv/tb/tb_top.sv \
-  $binds \
-  dv/tb/tb_*.cpp dv/model/hbd_ref_*.c \
+  -f "$flist" -f dv/tb/tb.f $binds \
   -CFLAGS "-O2 -std=c++20 -I$root/dv/model -I$root/sw -I$root/dv/tb" \
   -LDFLAGS -lquadmath \
   > "$out/build.log" 2>&1 || {

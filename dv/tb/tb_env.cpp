@@ -14,7 +14,6 @@
 #include <sstream>
 #include <unordered_map>
 
-#include "Vtb_top__Dpi.h"
 #include "svdpi.h"
 #include "verilated.h"
 
