@@ -68,51 +68,94 @@ module hbd_tb_axi_wr_mem (
   longint response_at;
   longint now;
 
+  task automatic clear_all();
+    addr_queue.delete();
+    data_done = 0;
+    response_due = 1'b0;
+    response_at = 0;
+    now = 0;
+    work_due = 1'b0;
+    clear();
+    awready <= 1'b0;
+    wready <= 1'b0;
+    bvalid <= 1'b0;
+    bresp <= 2'b00;
+    bid <= 4'd0;
+  endtask
+
+  // PORT VALUES OF THE EDGE
+  bit aw_taken;
+  int aw_addr;
+  bit w_taken;
+  bit [127:0] w_data;
+  bit [15:0] w_strb;
+  bit w_last;
+  bit b_taken;
+  bit b_free;
+  bit work_due;
+
+  task automatic work();
+    now  = now + 1;
+    hold = hold_mask();
+
+    // ADDRESS AND DATA
+    // Data is taken before its address too, as the master may send it first.
+    if (aw_taken) addr_queue.push_back(aw_addr);
+    if (w_taken) begin
+      take_beat(w_data, w_strb, w_last);
+      if (w_last) data_done = data_done + 1;
+    end
+
+    // RESPONSE
+    if (b_taken) bvalid <= 1'b0;
+    if (!response_due && addr_queue.size() > 0 && data_done > 0) begin
+      response_due = 1'b1;
+      response_at  = now + longint'(latency());
+    end
+    if (response_due && now >= response_at && !hold[HOLD_B] && b_free) begin
+      int resp;
+      resp = answer(addr_queue.pop_front());
+      bvalid <= 1'b1;
+      bresp  <= resp[1:0];
+      bid    <= 4'(response_id());
+      data_done = data_done - 1;
+      response_due = 1'b0;
+    end
+
+    // The random draw is taken in every cycle, so a hold leaves the
+    // sequence of the other tests unchanged.
+    awready <= ready(CH_AW) && !hold[HOLD_AW];
+    wready  <= ready(CH_W) && !hold[HOLD_W];
+  endtask
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      addr_queue.delete();
-      data_done = 0;
-      response_due = 1'b0;
-      response_at = 0;
-      now = 0;
-      clear();
-      awready <= 1'b0;
-      wready <= 1'b0;
-      bvalid <= 1'b0;
-      bresp <= 2'b00;
-      bid <= 4'd0;
+      clear_all();
     end else begin
-      now  = now + 1;
-      hold = hold_mask();
+      aw_taken = awvalid && awready;
+      aw_addr = int'(awaddr);
+      w_taken = wvalid && wready;
+      w_data = wdata;
+      w_strb = wstrb;
+      w_last = wlast;
+      b_taken = bvalid && bready;
+      b_free = !bvalid || bready;
+      if (hbd_tb_env_pkg::sv_mode) work_due = 1'b1;
+      else work();
+    end
+  end
 
-      // ADDRESS AND DATA
-      // Data is taken before its address too, as the master may send it first.
-      if (awvalid && awready) addr_queue.push_back(int'(awaddr));
-      if (wvalid && wready) begin
-        take_beat(wdata, wstrb, wlast);
-        if (wlast) data_done = data_done + 1;
-      end
-
-      // RESPONSE
-      if (bvalid && bready) bvalid <= 1'b0;
-      if (!response_due && addr_queue.size() > 0 && data_done > 0) begin
-        response_due = 1'b1;
-        response_at  = now + longint'(latency());
-      end
-      if (response_due && now >= response_at && !hold[HOLD_B] && (!bvalid || bready)) begin
-        int resp;
-        resp = answer(addr_queue.pop_front());
-        bvalid <= 1'b1;
-        bresp  <= resp[1:0];
-        bid    <= 4'(response_id());
-        data_done = data_done - 1;
-        response_due = 1'b0;
-      end
-
-      // The random draw is taken in every cycle, so a hold leaves the
-      // sequence of the other tests unchanged.
-      awready <= ready(CH_AW) && !hold[HOLD_AW];
-      wready  <= ready(CH_W) && !hold[HOLD_W];
+  // The C++ sequencer ran between the read and the write slave, so a test saw
+  // this slave's state of the edge before, and its holds and faults acted at
+  // once. Under the SV env the slave keeps the ports' values of the edge and
+  // acts once the test threads and the drivers are done. A reset the env
+  // asserts at this edge follows the edge's work, as a falling rst_n did after
+  // the C++ sequencer's edge.
+  always @(hbd_tb_env_pkg::memory_event) begin
+    if (work_due) begin
+      work_due = 1'b0;
+      work();
+      if (hbd_tb_env_pkg::reset_driven()) clear_all();
     end
   end
 

@@ -16,6 +16,7 @@ int fail_prints;
 bit finished;
 bit verbose;
 event edge_event;  // every sample of the edge is taken, test threads may run
+event memory_event;  // the drivers are done, the write slave may act
 longint unsigned rng_state;
 
 function automatic chandle model();

@@ -135,6 +135,7 @@ class hbd_env;
       #1;
       reset_logic(edge_n);
       drive(edge_n);
+      ->memory_event;
       if (!finished && edge_n >= budget_edge) begin
         check_fail($sformatf("watchdog: test %s did not finish within its budget of %0d cycles",
                              test_name, edge_n));
@@ -151,6 +152,11 @@ endclass
 
 hbd_env env;
 hbd_memory memory;  // used by the AXI slave modules
+
+// rst_n driven low by the env from this edge on
+function automatic bit reset_driven();
+  return sv_mode && env.pins.rst_n === 1'b0;
+endfunction
 
 // START
 function automatic void env_start(virtual hbd_apb_if apb_vif, virtual hbd_axis_if axis_vif,
