@@ -4,7 +4,8 @@ module hbd_model_store_formal #(
     parameter TILE_MAX = 64,
     parameter LANES    = 4,
     parameter TREES    = 8,
-    parameter DEPTH    = 2
+    parameter DEPTH    = 2,
+    parameter REACH    = 0
 ) (
     input clk,
     input rst_n,
@@ -482,7 +483,13 @@ module hbd_model_store_formal #(
   c_lost_at_swap :
   cover property (@(posedge clk) rst_n && |u_dut.ready_lost && sof_req && reg_swap_pend);
 
-  c_load_waits_retiring :
-  cover property (@(posedge clk) rst_n && ms_load_busy && load_bank_state == BANK_RETIRING);
+  // A load that waits for a RETIRING bank needs two full loads ahead of it,
+  // which cover mode is slow to get through. The reach task therefore asserts
+  // that it never happens and expects that assertion to fail, and its script
+  // drops every other assertion.
+  if (REACH != 0) begin : g_reach
+    r_no_load_waits_retiring :
+    assert property (@(posedge clk) !(rst_n && ms_load_busy && load_bank_state == BANK_RETIRING));
+  end
 
 endmodule

@@ -1,5 +1,5 @@
 #!/bin/sh
-# Runs the model store proof and its covers from the repository root.
+# Runs the model store proof, its covers and its reach task from the repository root.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out="$root/build/store/formal"
@@ -8,9 +8,13 @@ cd "$root/formal/model_store"
 
 passed=0
 failed=0
-for task in prove cover; do
+for task in prove cover reach_retiring; do
+  # The reach task passes when its assertion fails, which sby reports as an
+  # expected FAIL.
+  want=PASS
+  [ "$task" = reach_retiring ] && want=FAIL
   if sby -f -d "$out/$task" model_store.sby "$task" > "$out/$task.log" 2>&1 \
-      && grep -q "DONE (PASS" "$out/$task.log"; then
+      && grep -q "DONE ($want" "$out/$task.log"; then
     passed=$((passed + 1))
   else
     echo "FAIL $task, see build/store/formal/$task.log"

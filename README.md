@@ -472,9 +472,18 @@ found by a test, a probe or by reasoning.
 - The testbench changes `rst_n` just after a clock edge, so a release within
   the synchronizer's recovery time before an edge (specification, Reset) is
   not tested. `reset_release` and `reset_edges` check the edges from r on.
-- The SymbiYosys tasks have wall-clock limits (300 s), and on a heavily
-  loaded machine `trigger:reach_pulse_small` and `model_store:cover` have run
-  past them, which fails `make formal`.
+- The trigger's pulse witness (a decision in the last sample, then a pulse
+  of at least three edges that ends) is searched only at the short build of
+  `formal/trigger` (PIXEL_W 12, TILE_MAX 64, LANES 4, TREES 8, DEPTH 2,
+  L = 265), where it ends at step 268 of a bounded search to depth 400. At the
+  small build it ends at step 386, and that search ran past the 300 s task
+  limit on a loaded machine. The trigger proof runs at the short build too.
+  The small build's other reach tasks still take the pin through a whole
+  latency.
+- The model store's load that waits for a RETIRING bank is shown by an
+  assertion that is expected to fail under `abc bmc3` (step 49 of a bounded
+  search to depth 64), not by a cover, because the cover search was too slow
+  for the task limit on a loaded machine.
 - A mutant's test is stopped at its first runtime error by a watcher inside
   the process group that timeout(1) makes for the test, so the runner never
   signals a process number. A process that the test moves to a group of its
