@@ -85,8 +85,7 @@ def run(name, file, text, replacement, build_name="small"):
              "--Mdir", os.path.join(folder, "obj"), "-o", "tb", "-CFLAGS", "-O1"]
     build += [os.path.join(folder, "rtl", s) for s in SOURCES]
     build += ["dv/bind/hbd_fifo_checker.sv", "dv/bind/hbd_model_store_checker.sv",
-              "dv/bind/hbd_axi_rd_checker.sv", os.path.join(HERE, "tb_model_store.sv"),
-              os.path.join(HERE, "tb_errors.cpp")]
+              "dv/bind/hbd_axi_rd_checker.sv", os.path.join(HERE, "tb_model_store.sv")]
     with open(os.path.join(folder, "build.log"), "w") as log:
         if subprocess.call(build, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT) != 0:
             return "BUILD FAILED"
@@ -96,9 +95,16 @@ def run(name, file, text, replacement, build_name="small"):
     with open(os.path.join(folder, "sim.log"), "w") as log:
         status = subprocess.call(sim, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
     with open(os.path.join(folder, "sim.log")) as log:
-        lines = re.findall(r"^\d+ passed, \d+ failed$", log.read(), re.M)
+        text = log.read()
+    lines = re.findall(r"^\d+ passed, \d+ failed$", text, re.M)
     summary = lines[-1] if lines else "no summary line"
-    return ("killed" if status != 0 else "SURVIVED") + " (" + summary + ")"
+
+    # Assertion and $error reports ahead of the testbench's summary, as run.sh counts them
+    first = re.search(r"^\d+ passed, \d+ failed$", text, re.M)
+    errors = len(re.findall(r"%Error", text[:first.start()] if first else text))
+    if errors:
+        summary += ", %d assertion or $error reports" % errors
+    return ("killed" if status != 0 or errors else "SURVIVED") + " (" + summary + ")"
 
 
 def main():

@@ -1,11 +1,11 @@
 #!/bin/sh
-# Builds and runs the model store unit testbench for the three builds from the repository root.
+# Builds and runs the model store unit testbench for the three builds (or the builds named) from the repository root.
 set -u
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 here="$root/dv/unit/model_store"
 cd "$root"
 
-builds="default small large"
+builds=${*:-default small large}
 
 build_and_run() {
   build=$1
@@ -34,7 +34,7 @@ build_and_run() {
       rtl/hbd_loader.v rtl/hbd_scrubber.v rtl/hbd_model_store.v rtl/hbd_axi_rd.v \
       dv/bind/hbd_fifo_checker.sv dv/bind/hbd_model_store_checker.sv \
       dv/bind/hbd_axi_rd_checker.sv \
-      "$here/tb_model_store.sv" "$here/tb_errors.cpp" \
+      "$here/tb_model_store.sv" \
       > "$out/build.log" 2>&1; then
     echo "testbench build failed, see build/store/$build/build.log" > "$out/error"
     return
@@ -70,6 +70,15 @@ for build in $builds; do
   build_passed=${summary%% passed*}
   build_failed=${summary#*, }
   build_failed=${build_failed%% failed}
+
+  # Every assertion or $error report ahead of the testbench's own summary is
+  # one failed check more. The runtime prints each as a %Error line.
+  errors=$(awk '/^[0-9]+ passed, [0-9]+ failed$/ { exit } /%Error/ { n++ } END { print n + 0 }' \
+    "$out/sim.log")
+  if [ "$errors" -ne 0 ]; then
+    echo "FAIL $build: $errors assertion or \$error reports"
+    build_failed=$((build_failed + errors))
+  fi
   if [ "$status" != "0" ] && [ "$build_failed" -eq 0 ]; then
     echo "FAIL $build: exit $status with no failed check, see build/store/$build/sim.log"
     build_failed=1

@@ -9,8 +9,6 @@ module tb_model_store;
 
   `include "hbd_params.vh"
 
-  import "DPI-C" function int tb_error_count();
-
   // TESTBENCH CONSTANTS
   localparam int N_IMAGES = 15;
   localparam int LMEM_WORDS = (2 * SLOTS) << DEPTH;  // leaf level memory
@@ -2228,7 +2226,6 @@ module tb_model_store;
 
   // RUN
   initial begin
-    int errors;
     read_images();
     g0 = image_index("good0");
     g1 = image_index("good1");
@@ -2278,9 +2275,8 @@ module tb_model_store;
           "lanes: no load ended with a write queued (%0d loader writes held in the queue)",
           loader_writes_held));
 
-    errors = tb_error_count();
-    if (errors != 0) $display("FAIL %0d assertion or $error reports", errors);
-    failed += errors;
+    // Assertion and $error reports are not in this count. run.sh adds the
+    // %Error lines that the log holds ahead of this line.
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
