@@ -15,6 +15,10 @@ class hbd_tests_edges;
   localparam int FIRST_EDGE = -2;
   localparam int LAST_EDGE = 4;
 
+  function int unsigned kept(int edges, int count_edge);
+    return edges <= count_edge ? 1 : 0;
+  endfunction
+
   function longint unsigned budget(string name);
     case (name)
       "edge_swap": return 2000000;
@@ -42,10 +46,6 @@ class hbd_tests_edges;
       default: ;
     endcase
   endtask
-
-  function int unsigned kept(int edges, int count_edge);
-    return edges <= count_edge ? 1 : 0;
-  endfunction
 
   // SOFTWARE STEPS
   function bit small_build();
