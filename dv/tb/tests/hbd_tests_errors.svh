@@ -318,9 +318,13 @@ class hbd_tests_errors;
   endfunction
 
   // LOADER READ ERRORS
-  // Each place of the clean load's bursts takes one error beat, once with
-  // SLVERR, once with DECERR and in every third trial with EXOKAY, at a
-  // 4 KB aligned base and at one four beats below a 4 KB boundary.
+  // An image is loaded from a 4 KB aligned base and from one four beats
+  // below a 4 KB boundary. The clean load at each base gives the bursts of
+  // the read master, and every later load of the image places one error beat
+  // at a named place of them, once with SLVERR, once with DECERR and some
+  // with EXOKAY. Each load must fail with cause 6 and leave the target bank
+  // EMPTY with LOAD_ERR alone raised while the LIVE bank goes on scoring, and
+  // a clean load must still succeed afterwards.
   task errors_load_read();
     hbd_case c = load_case(case_name("main256"));
     hbd_ensemble live = c.ens[0];
@@ -475,11 +479,14 @@ class hbd_tests_errors;
                 bursts[i].addr, bursts[i].beats, limit));
   endtask
 
-  // Each place of the clean injection's bursts takes an error beat, as in
-  // the loader test. Frames before the failing one are decided, complete
-  // vectors of the failing frame get tile records and it gets no frame
-  // record, and nothing past it is read. Then a load and an injection share
-  // the master with an error in one of them.
+  // The clean injection gives its read bursts, and each later injection
+  // places an error beat at a named place of them, once with SLVERR, once
+  // with DECERR and some with EXOKAY. Frames before the failing one are
+  // decided, the vectors of the failing frame read completely before the
+  // beat get tile records and the rest none, the failing frame gets no frame
+  // record, INJ_STATUS holds ERR and the decided count, INJ_ERR and INJ_DONE
+  // are raised, and no beat past the failing frame is read. Then a load and
+  // an injection share the master with an error in one of them.
   task errors_inject_read();
     hbd_case c = load_case(case_name("main256"));
     int scenes = scene_frames(c);
@@ -621,7 +628,11 @@ class hbd_tests_errors;
   endtask
 
   // Frame records alone (mode 1), one a frame and each written long before
-  // the next is made, into a ring of four slots, which holds three records.
+  // the next is made, go into a ring of four slots, which holds three
+  // records. With no reader the last free slot takes an SLVERR and then a
+  // DECERR before a record lands there, and the ring then fills so the next
+  // record is dropped. With a reader running, errors land on the last slot
+  // and on slot 0 after the wrap. Then every record of a mode 2 frame fails.
   // Each record's slot and every counter are checked against the rules
   // beside the model: the write pointer moves only on OKAY, and a failed
   // record's slot takes the next record.
@@ -834,10 +845,11 @@ class hbd_tests_errors;
 
   // PSLVERR on read-only and unlisted offsets with every strobe pattern and
   // address bits 1:0 set, none on a read-write register written with no
-  // strobe. Then shadow writes that meet the tuser beat of a frame taking
-  // an apply: FRAME_W on that edge is part of the set, one edge later it is
-  // not. A write on that edge also makes a refused set valid, and a second
-  // CTRL.APPLY while one is pending is taken once.
+  // strobe. Then shadow writes that meet the tuser beat of a frame taking an
+  // apply. FRAME_W written on that edge is part of the set, so a frame of the
+  // new width is accepted, and one edge later it is not, so the frame is a
+  // short line. A write on that edge also makes a refused set valid, and a
+  // second CTRL.APPLY while one is pending is taken once.
   task errors_registers();
     hbd_case c = load_case(case_name("main256"));
     hbd_ensemble e = c.ens[0];
@@ -1141,7 +1153,12 @@ class hbd_tests_errors;
   // Faults planted through ECC_INJ in both banks with the scrubber off, so
   // every count is exact. The injected vectors choose the leaf each tile
   // reaches, so the tiles that read a faulty leaf are known from the model's
-  // tree walk.
+  // tree walk. A double-bit fault in a leaf of bank 1 marks exactly those
+  // tiles invalid, a single-bit fault is corrected once per tile, a
+  // double-bit fault in check bits alone is uncorrectable, and a swap on the
+  // tuser beat after a frame under a corrupt bank makes only the later frame
+  // valid. The corrupt bit survives a failed load into its bank and clears
+  // at a good one. A fault named past the last body word is never written.
   task errors_ecc();
     hbd_case c = load_case(case_name("main256"));
     hbd_ensemble e0 = c.ens[0];
@@ -1304,9 +1321,13 @@ class hbd_tests_errors;
     settle();
   endtask
 
-  // rst_n is asserted while each kind of error is under way. After each
-  // release every register must be back at reset, and the block is brought
-  // up again and scores frames against the reset model.
+  // rst_n is asserted while each kind of error is under way: a load whose
+  // last burst holds a DECERR, an injection whose third frame holds an
+  // SLVERR, a failing record write whose response is held, a frame open in a
+  // long tvalid gap after a long line, and a double-bit fault in a READY bank
+  // waiting for the scrubber. After each release every register must be back
+  // at reset, and the block is brought up again and scores frames against
+  // the reset model.
   task errors_reset();
     hbd_case c = load_case(case_name("main256"));
     int scenes = scene_frames(c);
