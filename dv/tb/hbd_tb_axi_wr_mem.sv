@@ -130,6 +130,10 @@ module hbd_tb_axi_wr_mem (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      if (work_due) begin
+        work_due = 1'b0;
+        work();
+      end
       clear_all();
     end else begin
       aw_taken = awvalid && awready;
@@ -150,7 +154,7 @@ module hbd_tb_axi_wr_mem (
   // once. Under the SV env the slave keeps the ports' values of the edge and
   // acts once the test threads and the drivers are done. A reset the env
   // asserts at this edge follows the edge's work, as a falling rst_n did after
-  // the C++ sequencer's edge.
+  // the C++ sequencer's edge, whichever of the two processes wakes first.
   always @(hbd_tb_env_pkg::memory_event) begin
     if (work_due) begin
       work_due = 1'b0;
