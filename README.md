@@ -65,7 +65,7 @@ the layout flow `doc/physical.rst`. Software sees the block through
 | `sw/hbd_regs.h` | C register header |
 | `dv/bind/` | bound SystemVerilog checkers, one per unit and one on the top's ports with the corner-case cover points |
 | `dv/unit/` | unit testbenches with their own C references |
-| `dv/tb/` | top-level testbench, DPI-C sequencer, AXI memory models and tests |
+| `dv/tb/` | top-level testbench: the SystemVerilog env (drivers, monitors and the scoreboard against the C model over DPI-C), the AXI memory models, the tests in `dv/tb/tests/`, the file list `tb.f`, and the C++ sequencer that still runs the tests not yet moved to SystemVerilog |
 | `dv/model/` | C reference model of the block |
 | `dv/py/` | NumPy stimulus, model-image builder, onnxruntime scorer |
 | `dv/accuracy/` | decision-accuracy run |
