@@ -12,7 +12,7 @@ PNR_SMALL   := PIXEL_W 12 TILE_MAX 64 LANES 4 TREES 64 DEPTH 4
 PNR_UNITS := crc32 ingress recorder rst_sync trigger axi_rd injector regs model_store \
              moments_beat moments_seg moments_acc moments_mul history \
              mul_34x52 mul_43x43 div log2 features_adder features_flux \
-             tree_lane ensemble scorer_small moments_small features_small
+             tree_lane ensemble scorer_small scorer_lane moments_small features_small
 
 pnr_top_crc32          := hbd_crc32
 pnr_par_crc32          :=
@@ -57,6 +57,11 @@ pnr_par_scorer_small   := $(PNR_SMALL)
 # The lanes' register-file macros have every pin on one side edge, so a wide
 # side halo keeps a row channel in front of each pin edge for escape routes.
 pnr_opt_scorer_small   := CORE_UTILIZATION=30 MACRO_PLACE_HALO="10 2"
+# Four lanes of exactly the default build's shape (16 slots, depth 6), so
+# that the default lane logic is laid out inside the scorer.
+pnr_top_scorer_lane    := hbd_scorer
+pnr_par_scorer_lane    := PIXEL_W 12 TILE_MAX 64 LANES 4 TREES 64 DEPTH 6
+pnr_opt_scorer_lane    := $(pnr_opt_scorer_small)
 # The moments and feature units are laid out whole at the small build, so
 # that the paths between their sub-units are timed after routing.
 pnr_top_moments_small  := hbd_moments
