@@ -221,6 +221,18 @@ Formal proofs
   frames-ahead proof takes a frame end at the moments unit's decision,
   because a tile token could hide an end token under a refused geometry, and
   the moments checker's ``a_one_token`` excludes that only in simulation.
+- The trigger's pulse witness (a decision in the last sample, then a pulse
+  of at least three edges that ends) is searched only at the short build of
+  ``formal/trigger`` (PIXEL_W 12, TILE_MAX 64, LANES 4, TREES 8, DEPTH 2,
+  L = 265), where it ends at step 268 of a bounded search to depth 400. At the
+  small build it ends at step 386, and that search ran past the 300 s task
+  limit on a loaded machine. The trigger proof runs at the short build too,
+  and the small build's other reach tasks still take the pin through a whole
+  latency.
+- The model store's load that waits for a RETIRING bank is shown by an
+  assertion that is expected to fail under ``abc bmc3`` (step 49 of a bounded
+  search to depth 64), not by a cover, because the cover search was too slow
+  for the task limit on a loaded machine.
 - A READY bank lost through a lane read cannot happen in the block and is
   covered only by the model-store proof, which leaves lane errors free.
 - The tree lanes' context FIFO (4 entries), frame FIFO (4) and vector FIFO
