@@ -1,10 +1,10 @@
-typedef bit hbd_record_keys_t[bit [63:0]];
+typedef bit hbd_records_keys_t[bit [63:0]];
 
 // Records written with OKAY while the window is open. The hook stays
 // registered after its window, so it carries its own state.
 class hbd_records_seen_hook extends hbd_record_hook;
   bit open_window = 1;
-  hbd_record_keys_t keys;
+  hbd_records_keys_t keys;
 
   // frame number and tile, tile -1 for a frame record
   static function bit [63:0] key(int unsigned number, int tile);
@@ -125,7 +125,7 @@ class hbd_tests_records;
     return hbd_records_seen_hook::key(k.number, k.tile);
   endfunction
 
-  function bit same_keys(hbd_record_keys_t a, hbd_record_keys_t b);
+  function bit same_keys(hbd_records_keys_t a, hbd_records_keys_t b);
     if (a.num() != b.num()) return 0;
     foreach (a[k]) if (!b.exists(k)) return 0;
     return 1;
@@ -222,7 +222,7 @@ class hbd_tests_records;
     stream_opts_t gap;
     int expect_drop;
     int buffered;
-    hbd_record_keys_t expected;
+    hbd_records_keys_t expected;
 
     drain(400000);
     wait_cycles(200);
@@ -331,7 +331,7 @@ class hbd_tests_records;
     int tags[$];
     bit ok;
     record_key_t made[$];
-    hbd_record_keys_t expected;
+    hbd_records_keys_t expected;
     int under = 0;
     int dropped = 0;
     int before_release = 0;
