@@ -143,7 +143,7 @@ for store in default small large; do
     rtl/hbd_loader.v rtl/hbd_scrubber.v rtl/hbd_model_store.v rtl/hbd_axi_rd.v \
     dv/bind/hbd_fifo_checker.sv dv/bind/hbd_model_store_checker.sv \
     dv/bind/hbd_axi_rd_checker.sv \
-    $tests/model_store/tb_model_store.sv $tests/model_store/tb_errors.cpp
+    $tests/model_store/tb_model_store.sv
 done
 
 for ensemble in 16:64:6 16:256:6 8:128:6 4:512:6; do

@@ -14,41 +14,33 @@ module hbd_tb_axi_rd_mem (
     output logic [  3:0] rid
 );
 
-  import hbd_tb_pkg::*;
+  import hbd_tb_env_pkg::CH_AR;
+  import hbd_tb_env_pkg::CH_R;
 
-  // The SV env's memory serves the port, or the C++ one while a C++ test runs.
+  // The env's memory serves the port
   function automatic bit ready(int channel);
-    if (hbd_tb_env_pkg::sv_mode) return hbd_tb_env_pkg::memory.ready(channel);
-    return tb_ready(channel);
+    return hbd_tb_env_pkg::memory.ready(channel);
   endfunction
 
   function automatic int latency();
-    if (hbd_tb_env_pkg::sv_mode) return hbd_tb_env_pkg::memory.rd_latency();
-    return tb_rd_latency();
+    return hbd_tb_env_pkg::memory.rd_latency();
   endfunction
 
   function automatic void log_burst(int addr, int len);
-    if (hbd_tb_env_pkg::sv_mode) hbd_tb_env_pkg::memory.rd_burst(addr, len);
-    else tb_rd_burst(addr, len);
+    hbd_tb_env_pkg::memory.rd_burst(addr, len);
   endfunction
 
   function automatic int read_beat(int addr, int beat, int len, output bit [127:0] data);
-    if (hbd_tb_env_pkg::sv_mode) begin
-      hbd_tb_env_pkg::memory.rd_position(beat, len);
-      return hbd_tb_env_pkg::memory.read(addr, data);
-    end
-    tb_rd_position(beat, len);
-    return tb_mem_read(addr, data);
+    hbd_tb_env_pkg::memory.rd_position(beat, len);
+    return hbd_tb_env_pkg::memory.read(addr, data);
   endfunction
 
   function automatic bit last_flag(bit last);
-    if (hbd_tb_env_pkg::sv_mode) return hbd_tb_env_pkg::memory.rlast(last);
-    return tb_rlast(last);
+    return hbd_tb_env_pkg::memory.rlast(last);
   endfunction
 
   function automatic int response_id();
-    if (hbd_tb_env_pkg::sv_mode) return hbd_tb_env_pkg::memory.resp_id(CH_R);
-    return tb_resp_id(CH_R);
+    return hbd_tb_env_pkg::memory.resp_id(CH_R);
   endfunction
 
   localparam int QUEUE_MAX = 8;  // accepts more than the master may issue

@@ -16,45 +16,37 @@ module hbd_tb_axi_wr_mem (
     output logic [  3:0] bid
 );
 
-  import hbd_tb_pkg::*;
+  import hbd_tb_env_pkg::CH_AW;
+  import hbd_tb_env_pkg::CH_W;
 
-  // Bit 0 holds AWREADY low, bit 1 WREADY, bit 2 BVALID, for as long as the test asks.
-  import "DPI-C" context function int tb_wr_hold();
-
-  // The SV env's memory serves the port, or the C++ one while a C++ test runs.
+  // The env's memory serves the port, and its hold mask has bit 0 for
+  // AWREADY low, bit 1 for WREADY low and bit 2 for BVALID held.
   function automatic bit ready(int channel);
-    if (hbd_tb_env_pkg::sv_mode) return hbd_tb_env_pkg::memory.ready(channel);
-    return tb_ready(channel);
+    return hbd_tb_env_pkg::memory.ready(channel);
   endfunction
 
   function automatic int latency();
-    if (hbd_tb_env_pkg::sv_mode) return hbd_tb_env_pkg::memory.wr_latency();
-    return tb_wr_latency();
+    return hbd_tb_env_pkg::memory.wr_latency();
   endfunction
 
   function automatic int hold_mask();
-    if (hbd_tb_env_pkg::sv_mode) return hbd_tb_env_pkg::memory.hold;
-    return tb_wr_hold();
+    return hbd_tb_env_pkg::memory.hold;
   endfunction
 
   function automatic void take_beat(bit [127:0] data, bit [15:0] strb, bit last);
-    if (hbd_tb_env_pkg::sv_mode) hbd_tb_env_pkg::memory.wbeat(data, strb, last);
-    else tb_mem_wbeat(data, int'(strb), last);
+    hbd_tb_env_pkg::memory.wbeat(data, strb, last);
   endfunction
 
   function automatic int answer(int addr);
-    if (hbd_tb_env_pkg::sv_mode) return hbd_tb_env_pkg::memory.wburst(addr);
-    return tb_mem_wburst(addr);
+    return hbd_tb_env_pkg::memory.wburst(addr);
   endfunction
 
   function automatic void clear();
-    if (hbd_tb_env_pkg::sv_mode) hbd_tb_env_pkg::memory.wr_reset();
-    else tb_wr_reset();
+    hbd_tb_env_pkg::memory.wr_reset();
   endfunction
 
   function automatic int response_id();
-    if (hbd_tb_env_pkg::sv_mode) return hbd_tb_env_pkg::memory.resp_id(CH_W);
-    return tb_resp_id(CH_W);
+    return hbd_tb_env_pkg::memory.resp_id(CH_W);
   endfunction
 
   localparam int HOLD_AW = 0;
@@ -144,17 +136,14 @@ module hbd_tb_axi_wr_mem (
       w_last = wlast;
       b_taken = bvalid && bready;
       b_free = !bvalid || bready;
-      if (hbd_tb_env_pkg::sv_mode) work_due = 1'b1;
-      else work();
+      work_due = 1'b1;
     end
   end
 
-  // The C++ sequencer ran between the read and the write slave, so a test saw
-  // this slave's state of the edge before, and its holds and faults acted at
-  // once. Under the SV env the slave keeps the ports' values of the edge and
-  // acts once the test threads and the drivers are done. A reset the env
-  // asserts at this edge follows the edge's work, as a falling rst_n did after
-  // the C++ sequencer's edge, whichever of the two processes wakes first.
+  // The slave keeps the ports' values of the edge and acts once the test
+  // threads and the drivers are done, so a hold or a fault that a test sets
+  // at an edge acts at that edge. A reset the env asserts at this edge follows
+  // the edge's work, whichever of the two processes wakes first.
   always @(hbd_tb_env_pkg::memory_event) begin
     if (work_due) begin
       work_due = 1'b0;

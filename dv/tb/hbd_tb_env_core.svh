@@ -3,7 +3,7 @@ localparam int FAIL_PRINT_MAX = 100;
 localparam int RESET_CYCLES = 8;
 localparam int RESET_IGNORE = 4;  // edges the drivers stay idle after the last reset edge
 
-bit sv_mode;  // the SV env drives the ports, else the C++ sequencer does
+bit sv_mode;  // the env has started and drives the ports
 chandle ref_model;
 longint unsigned edge_n;
 longint unsigned budget_edge = 10000000;

@@ -1,6 +1,5 @@
 -Idv/tb
 +incdir+rtl/include
-dv/tb/hbd_tb_pkg.sv
 dv/tb/hbd_tb_if.sv
 dv/tb/hbd_tb_env_pkg.sv
 dv/tb/hbd_tb_tests_pkg.sv
@@ -8,16 +7,6 @@ dv/tb/hbd_tb_axi_rd_mem.sv
 dv/tb/hbd_tb_axi_wr_mem.sv
 dv/tb/tb_top.sv
 dv/tb/hbd_tb_dpi.c
-dv/tb/tb_env.cpp
-dv/tb/tb_tests.cpp
-dv/tb/tb_tests_edges.cpp
-dv/tb/tb_tests_errors.cpp
-dv/tb/tb_tests_ports.cpp
-dv/tb/tb_tests_records.cpp
-dv/tb/tb_tests_review.cpp
-dv/tb/tb_tests_rules.cpp
-dv/tb/tb_tests_rules2.cpp
-dv/tb/tb_tests_spec.cpp
 dv/model/hbd_ref_block.c
 dv/model/hbd_ref_decide.c
 dv/model/hbd_ref_dpi.c

@@ -6,15 +6,12 @@ module tb_top #(
     parameter int DEPTH    = 6
 );
 
-  import hbd_tb_pkg::*;
-
   localparam int HALF_PERIOD_PS = 1389;  // 360 MHz core clock
 
   // CLOCK AND RESET
   logic clk = 1'b0;
   logic rst_n;
   logic power_on_n = 1'b1;
-  longint edge_n = 0;
 
   always #(HALF_PERIOD_PS) clk = ~clk;
 
@@ -130,11 +127,6 @@ module tb_top #(
   );
 
   // START
-  // A test the SV dispatcher knows runs on the SV env, every other one on the
-  // C++ sequencer below. +cpp_env sends a test both benches know to the C++
-  // one, to compare the two.
-  bit cpp_mode = 1'b0;
-
   initial begin
     string test;
     string cases;
@@ -146,89 +138,17 @@ module tb_top #(
     if (!$value$plusargs("cases=%s", cases)) cases = ".";
     if (!$value$plusargs("out=%s", out)) out = ".";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    budget = $test$plusargs("cpp_env") ? 0 : hbd_tb_tests_pkg::test_budget(test);
-    if (budget != 0) begin
-      hbd_tb_env_pkg::env_start(apb, axis, axi_wr, pins, test, cases, out, seed, PIXEL_W,
-                                TILE_MAX, LANES, TREES, DEPTH, budget);
-      hbd_tb_env_pkg::wait_start();
-      hbd_tb_tests_pkg::run_test(test);
-      hbd_tb_env_pkg::test_done();
-    end else begin
-      cpp_mode = 1'b1;
-      if (tb_init(test, cases, out, seed, PIXEL_W, TILE_MAX, LANES, TREES, DEPTH) != 0) begin
-        void'(tb_final());
-        $finish;
-      end
+    budget = hbd_tb_tests_pkg::test_budget(test);
+    if (budget == 0) begin
+      $display("[0] FAIL no test named %s", test);
+      $display("%s: 0 passed, 1 failed", test);
+      $finish;
     end
-  end
-
-  // C++ SEQUENCER, DRIVERS AND MONITORS
-  // A single process samples every port and drives every input, so the C
-  // side sees the events of one edge in a fixed order.
-  always @(posedge clk) begin
-    bit next_rst_n;
-    bit psel;
-    bit penable;
-    bit pwrite;
-    int paddr;
-    int pwdata;
-    int pstrb;
-    bit tvalid;
-    longint tdata;
-    bit tuser;
-    bit tlast;
-    int done;
-
-    if (cpp_mode) begin
-      edge_n = edge_n + 1;
-      done = tb_cycle(
-          edge_n,
-          axis.tready,
-          apb.pready,
-          int'(apb.prdata),
-          apb.pslverr,
-          axi_wr.bvalid,
-          axi_wr.bready,
-          int'(axi_wr.bresp),
-          pins.trigger_o,
-          pins.irq_o,
-          next_rst_n,
-          psel,
-          penable,
-          pwrite,
-          paddr,
-          pwdata,
-          pstrb,
-          tvalid,
-          tdata,
-          tuser,
-          tlast
-      );
-
-      pins.rst_n <= next_rst_n;
-      apb.psel <= psel;
-      apb.penable <= penable;
-      apb.pwrite <= pwrite;
-      apb.paddr <= paddr[11:0];
-      apb.pwdata <= pwdata;
-      apb.pstrb <= pstrb[3:0];
-      apb.pprot <= 3'(tb_apb_pprot());
-      axis.tvalid <= tvalid;
-      axis.tdata <= tdata;
-      axis.tuser <= tuser;
-      axis.tlast <= tlast;
-
-      // WATCHDOG
-      if (done == 0 && edge_n >= tb_budget()) begin
-        void'(tb_watchdog(edge_n));
-        done = 1;
-      end
-
-      if (done != 0) begin
-        void'(tb_final());
-        $finish;
-      end
-    end
+    hbd_tb_env_pkg::env_start(apb, axis, axi_wr, pins, test, cases, out, seed, PIXEL_W, TILE_MAX,
+                              LANES, TREES, DEPTH, budget);
+    hbd_tb_env_pkg::wait_start();
+    hbd_tb_tests_pkg::run_test(test);
+    hbd_tb_env_pkg::test_done();
   end
 
 endmodule
