@@ -16,6 +16,65 @@ test bugs of ``dv/mutants/mutants.tsv``.
 This page records what the tests and proofs leave open. Each item is listed
 in one line under Known issues in the README, which points here.
 
+Top-level testbench
+-------------------
+
+``tb_top`` (``dv/tb``, file list ``dv/tb/tb.f``) connects the DUT by name to
+one interface per port group (APB4, pixel AXI4-Stream, AXI4 read, AXI4 write,
+and the reset, trigger and interrupt pins), each with a clocking block. The
+environment is the package ``hbd_tb_env_pkg``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - job
+   * - ``hbd_apb_master``
+     - register reads (compared with the model or raw), writes, writes placed
+       a given number of edges after a chosen pixel beat, random ``pprot``
+   * - ``hbd_pixel_driver``
+     - frames and raw beat lists with idle cycles, line gaps and short, long
+       or missing lines, and beats released at reset
+   * - ``hbd_memory``
+     - system memory behind the two AXI slave modules, with read and write
+       errors, random ready and latency, channel holds and wrong ``RLAST``,
+       ``RID`` and ``BID`` on request
+   * - ``hbd_record_scoreboard``
+     - rebuilds every record from the write port, compares it with the model
+       field by field, checks its ring slot and runs the ring reader
+   * - ``hbd_trigger_monitor``
+     - compares ``trigger_o`` with the model's trigger windows edge by edge
+       and samples ``irq_o``
+   * - ``hbd_measure``
+     - accuracy figures against the double-precision ensemble, and the files
+       that the onnxruntime step reads after the run
+
+The env runs one process per clock edge. It takes every sample of the edge in
+a fixed order (APB completion, pixel beat, write response, records, trigger),
+feeding the model as it goes, then wakes the test threads, and 1 ps later
+lets the drivers and the write slave act for the next edge. A test therefore
+sees the edge's samples and can change what is driven at the next edge, and a
+hold or a fault it sets acts at once. The C model (``dv/model``) is reached
+through DPI-C imports, with a thin C file (``dv/tb/hbd_tb_dpi.c``) for the
+calls that take buffers. The scoreboard decides pass or fail, and every test
+ends with ``<test>: N passed, M failed``. A cycle watchdog fails a test that
+runs past its budget.
+
+The tests are tasks of nine classes in ``dv/tb/tests`` (package
+``hbd_tb_tests_pkg``), selected by ``+test``. Random draws come from one
+SplitMix64 generator seeded by ``+seed``, and ``dv/tb/run.sh`` derives the
+seed from the build and the test name. The cases (frames, ensembles, images
+and injection vectors) are built by ``dv/tb/tb_cases.py`` from the
+descriptions in ``dv/tests/cases`` before the build.
+
+The tests were moved from an earlier C++ sequencer with every check they
+made, and the check counts of the two versions were compared at every build
+that each test runs at. A count that depends on
+timing (the ring reader's ``RING_RD`` writes, and the waits that count a
+check only when they had to wait) moves with the random stream, which the two
+versions did not share, and it moved over the same range under both when the
+seed was varied.
+
 Accuracy
 --------
 
