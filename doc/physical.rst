@@ -477,7 +477,8 @@ the paths from its RAM wrapper's write buffer into the register-file
 macros' write-data pins. Its rerun with the 20 ps margin passes with 2.2 ps
 there. Only the ``recorder`` row was run with the margin.
 
-``tree_lane`` has no row yet. The run with the earlier floorplan was
+``tree_lane`` has no row, and it is a miss after three runs at the current
+RTL. The run with the earlier floorplan was
 stopped in global routing (see Floorplan settings). The first run of the
 hand placement at the current RTL, started from scratch by
 ``make pnr-tree_lane``, finished global routing with no overflow, and its
@@ -511,6 +512,28 @@ flow cannot hand a congested global route to the detailed router, and the
 lane needs a placement whose global routing converges. Those global-routing
 settings were taken out of ``syn/pnr.mk`` again.
 
+The third run goes back to the first run's floorplan, with the leaf macro
+where it was, and removes the strip instead: the die and core are 4.2 um
+narrower, so the core's right edge is the first site boundary past the leaf
+macro (28 nm beyond it). It keeps the 20 ps hold margin. Its placement again
+came out differently from the first run's, and global routing ended its 30
+congestion iterations with 34 overflowed edges (28 on M6 and 6 on M4) and
+stopped the flow (GRT-0116) after 51 minutes. The lane's best figures stay
+those of the first run. Every run placed the same 19 macros and 5,004 ports
+in a die of about 160 um, and the overflow sits on the upper layers between
+the macro columns, so the lane is unlikely to close alone at this die size.
+What would close it is laying the lane out inside the scorer, where most of
+its ports become nets between the scorer's flops and the lane, or a die
+between the 161 um of these runs and the 250 um on which the detailed router
+ran out of memory.
+
+``scorer_lane`` is ``hbd_scorer`` with four lanes of exactly the default
+build's shape (``LANES 4``, ``TREES 64``, ``DEPTH 6``, so 16 slots a lane),
+which lays the default lane logic out inside the scorer. Its first run was
+started after the lane's third run missed. It synthesized to 109,205 cells
+and was stopped in global placement, because it could not finish within the
+working session and the machine was needed for the test runs.
+
 ``scorer_small`` (``hbd_scorer`` at the small build, with the current scorer
 and lanes and ``MACRO_PLACE_HALO`` widened at the lanes' pin edges) finished
 global routing with no overflow on any layer (93,829 nets), a WC setup
@@ -524,10 +547,16 @@ The detailed router holds 3.5 to 5 GB even for the 12,000-cell units
 out-of-memory killer in its first detailed-routing pass at 3 GB and
 finished when started again from its global-routing database.
 ``ensemble`` (30,267 cells, 8 GB in detailed routing) and ``log2`` were
-stopped before or early in detailed routing to make room for the lane, here
-and in an earlier run. ``div`` and ``features_flux`` were not started. The
-units of ``hbd_moments`` and ``hbd_features`` that are laid out do not cover
-their glue logic.
+stopped before or early in detailed routing to make room for the lane in
+earlier runs. In the latest runs, which shared the machine with the lane,
+``scorer_lane`` and the test runs, ``div`` (40,871 cells), ``ensemble`` and
+``moments_small`` (``hbd_moments`` whole at the small build, 37,209 cells)
+were stopped in global routing, ``features_flux`` (27,564 cells) at the start
+of detailed routing and ``features_small`` (``hbd_features`` whole at the
+small build, 73,032 cells) in placement, each because it could not finish
+within the working session. ``scorer_small`` was not run again. The glue
+logic of ``hbd_moments`` and ``hbd_features`` is therefore still laid out in
+no unit.
 
 The gate-level runs are the steps of ``make gates`` on the small build at
 main 20402f7 (the current RTL), whose netlist has 264,797 standard cells. The reset check
