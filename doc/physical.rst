@@ -231,11 +231,17 @@ its widest.
    * - ``scorer_small``
      - ``hbd_scorer``
      - small build
+   * - ``scorer_lane``
+     - ``hbd_scorer``
+     - small build with ``LANES 4``, ``TREES 64``, ``DEPTH 6`` (lanes of the
+       default build's shape)
+   * - ``moments_small``, ``features_small``
+     - ``hbd_moments``, ``hbd_features``
+     - small build
 
-``hbd_moments`` and ``hbd_features`` are not laid out whole, and neither is
-``hbd_features_shape``, which holds both multipliers and the divider. Their
-own glue logic (the fold pipeline, the band accumulators, the feature
-schedule) is therefore not laid out.
+``hbd_moments`` and ``hbd_features`` are laid out whole only at the small
+build, and ``hbd_features_shape``, which holds both multipliers and the
+divider, is not laid out on its own.
 
 Gate level
 ----------
