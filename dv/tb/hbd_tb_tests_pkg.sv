@@ -2,6 +2,7 @@ package hbd_tb_tests_pkg;
 
   import hbd_tb_env_pkg::*;
 
+`include "tests/hbd_tests_base.svh"
 `include "tests/hbd_tests_main.svh"
 `include "tests/hbd_tests_edges.svh"
 `include "tests/hbd_tests_errors.svh"

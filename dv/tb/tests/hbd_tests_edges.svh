@@ -1,12 +1,4 @@
-class hbd_tests_edges;
-
-  // MEMORY MAP
-  localparam int unsigned IMAGE_A = 32'h0010_0000;
-  localparam int unsigned IMAGE_B = 32'h0018_0000;
-  localparam int unsigned INJECT_ADDR = 32'h0040_0000;
-  localparam int unsigned RING_ADDR = 32'h0080_0000;
-  localparam int unsigned RING_SLOTS = 1024;
-  localparam int unsigned ALWAYS_HIT = 32'h8000_0000;
+class hbd_tests_edges extends hbd_tests_base;
 
   // PROBE WINDOW
   // A clear is placed from two edges before the causing beat up to two edges
@@ -47,70 +39,11 @@ class hbd_tests_edges;
     endcase
   endtask
 
+  function new();
+    timestamp_load = 64'h0000_0002_0002_0000;
+  endfunction
+
   // SOFTWARE STEPS
-  function bit small_build();
-    return build.tile_max == 64;
-  endfunction
-
-  function string case_name(string suffix);
-    return {small_build() ? "top_small_" : "top_default_", suffix};
-  endfunction
-
-  task bring_up();
-    rd(REG_ID);
-    wr(REG_TS_LOAD_LO, 32'h0002_0000);
-    wr(REG_TS_LOAD_HI, 32'h0000_0002);
-    ctrl(CTRL_TS_LOAD);
-    wr(REG_IRQ_ENABLE, (32'd1 << IRQ_W) - 32'd1);
-    ring_setup(RING_ADDR, RING_SLOTS);
-    ring_reader(300);
-  endtask
-
-  task wait_load();
-    longint unsigned start = now();
-    int unsigned status;
-    wait_cycles(16);
-    rd_raw(REG_STATUS, status);
-    while ((status & (32'd1 << STAT_LOAD_BUSY)) != 0) begin
-      if (now() - start > 600000) begin
-        `CHECK(0, ("load still busy after %0d cycles", now() - start))
-        return;
-      end
-      wait_cycles(32);
-      rd_raw(REG_STATUS, status);
-    end
-    hbd_ref_load_done(model(), last_access_edge());
-    rd(REG_STATUS);
-    rd(REG_LOAD_STATUS);
-  endtask
-
-  task load(int unsigned addr, bytes_t image);
-    mem_put(addr, image);
-    wr(REG_MODEL_ADDR, addr);
-    wr(REG_MODEL_LEN, image.size());
-    ctrl(CTRL_LOAD);
-    wait_load();
-  endtask
-
-  task wait_inject(longint unsigned timeout);
-    longint unsigned start = now();
-    int unsigned status;
-    wait_cycles(16);
-    rd_raw(REG_STATUS, status);
-    while ((status & (32'd1 << STAT_INJ_ACTIVE)) != 0) begin
-      if (now() - start > timeout) begin
-        `CHECK(0, ("injection still active after %0d cycles", timeout))
-        return;
-      end
-      wait_cycles(64);
-      rd_raw(REG_STATUS, status);
-    end
-    hbd_ref_inject_done(model(), last_access_edge());
-    wait_cycles(build.latency + 300);
-    rd(REG_STATUS);
-    rd(REG_INJ_STATUS);
-  endtask
-
   // Writes the case's set with k = n = 1. A non-zero thr replaces every
   // class threshold.
   task write_set(hbd_case c, hbd_ensemble e, int unsigned thr, int unsigned record_mode);
@@ -142,14 +75,6 @@ class hbd_tests_edges;
   function stream_opts_t idle_after(int cycles);
     stream_opts_t o = stream_opts();
     o.after = cycles;
-    return o;
-  endfunction
-
-  function stream_opts_t traffic();
-    stream_opts_t o = stream_opts();
-    o.p_idle = 0.05;
-    o.line_gap = rand_range(0, 6);
-    o.after = rand_range(20, 400);
     return o;
   endfunction
 
@@ -188,11 +113,6 @@ class hbd_tests_edges;
     wait_cycles(8);
   endtask
 
-  task settle();
-    wait_stream();
-    wait_cycles(build.latency + 300);
-  endtask
-
   task irq_bit(int bit_index, output int unsigned value);
     int unsigned status;
     rd_value(REG_IRQ_STATUS, status);
@@ -200,19 +120,10 @@ class hbd_tests_edges;
   endtask
 
   task closing_checks();
-    int unsigned regs[10] = '{REG_STATUS, REG_IRQ_STATUS, REG_LOAD_STATUS, REG_INJ_STATUS,
-                              REG_FRAME_NUM, REG_RING_WR, REG_RING_RD, REG_REC_INFLIGHT,
-                              REG_MODEL_ID0, REG_MODEL_ID1};
-    settle();
-    drain(400000);
-    wait_cycles(600);
-    ring_reader_stop();
-    wait_cycles(400);
-    foreach (regs[i]) rd(regs[i]);
-    for (int unsigned a = REG_CNT_ACCEPTED; a <= REG_CNT_DECIDED; a += 4) rd(a);
-    `CHECK(triggers_seen() == triggers_expected(),
-           ("trigger_o rose %0d times, the model expected %0d", triggers_seen(), triggers_expected()))
-    `CHECK(tready_low_cycles() == 0, ("tready was low in %0d cycles", tready_low_cycles()))
+    int unsigned regs[$] = '{REG_STATUS, REG_IRQ_STATUS, REG_LOAD_STATUS, REG_INJ_STATUS,
+                             REG_FRAME_NUM, REG_RING_WR, REG_RING_RD, REG_REC_INFLIGHT,
+                             REG_MODEL_ID0, REG_MODEL_ID1};
+    closing_sequence(regs, 0);
   endtask
 
   task load_other(hbd_case c, inout int probe);
@@ -360,8 +271,8 @@ class hbd_tests_edges;
     end
 
     // Frames dropped for an injection
-    mem_put(INJECT_ADDR, c.inject);
-    wr(REG_INJ_ADDR, INJECT_ADDR);
+    mem_put(INJECT, c.inject);
+    wr(REG_INJ_ADDR, INJECT);
     wr(REG_INJ_FRAMES, 1);
     wr(REG_INJ_TILES, 4);
     held = bus_config();
@@ -618,11 +529,11 @@ class hbd_tests_edges;
       wait_cycles(1000);
       rd_value(REG_RING_WR, write_pointer);
       `CHECK(write_pointer != 0, ("RING_WR is 0 ahead of the write, so the probe shows nothing"))
-      wr_async(i != 0 ? REG_RING_BASE : REG_RING_SIZE, i != 0 ? RING_ADDR : RING_SLOTS);
+      wr_async(i != 0 ? REG_RING_BASE : REG_RING_SIZE, i != 0 ? RING : RING_SLOTS);
       rd_value(REG_RING_WR, after);
       `CHECK(after == 0, ("RING_WR %0d read right after a %s write, expected 0", after,
                           i != 0 ? "RING_BASE" : "RING_SIZE"))
-      ring_setup(RING_ADDR, RING_SLOTS);
+      ring_setup(RING, RING_SLOTS);
       ring_reader(300);
       void'(send_frame(c.frames[(i + 1) % c.frames.size()], traffic()));
     end
@@ -672,8 +583,8 @@ class hbd_tests_edges;
     wait_load();
 
     // Injection of one frame
-    mem_put(INJECT_ADDR, c.inject);
-    wr(REG_INJ_ADDR, INJECT_ADDR);
+    mem_put(INJECT, c.inject);
+    wr(REG_INJ_ADDR, INJECT);
     wr(REG_INJ_FRAMES, 1);
     wr(REG_INJ_TILES, 4);
     wr_async(REG_CTRL, 32'd1 << CTRL_INJECT);

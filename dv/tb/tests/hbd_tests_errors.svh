@@ -3,16 +3,10 @@ typedef class hbd_errors_slot_expect;
 typedef class hbd_errors_ecc_seen;
 typedef class hbd_errors_pixel_flags;
 
-class hbd_tests_errors;
+class hbd_tests_errors extends hbd_tests_base;
 
   // MEMORY MAP
-  localparam int unsigned IMAGE_A = 32'h0010_0000;
-  localparam int unsigned IMAGE_B = 32'h0018_0000;
-  localparam int unsigned INJECT = 32'h0040_0000;
-  localparam int unsigned RING = 32'h0080_0000;
-  localparam int unsigned RING_SLOTS = 1024;
   localparam int unsigned NEAR_BOUNDARY = 32'hFC0;  // four beats below a 4 KB boundary
-  localparam int unsigned ALWAYS_HIT = 32'h8000_0000;
   localparam int HOLD_B = 4;
 
   // RESPONSES
@@ -65,27 +59,11 @@ class hbd_tests_errors;
     endcase
   endfunction
 
+  function new();
+    timestamp_load = 64'h0000_0004_0003_0000;
+  endfunction
+
   // SOFTWARE STEPS
-  function bit small_build();
-    return build.tile_max == 64;
-  endfunction
-
-  function string case_name(string suffix);
-    return {small_build() ? string'("top_small_") : string'("top_default_"), suffix};
-  endfunction
-
-  task bring_up(int unsigned ring_slots = RING_SLOTS);
-    rd(REG_ID);
-    wr(REG_TS_LOAD_LO, 32'h0003_0000);
-    wr(REG_TS_LOAD_HI, 32'h0000_0004);
-    ctrl(CTRL_TS_LOAD);
-    wr(REG_IRQ_ENABLE, (32'd1 << IRQ_W) - 1);
-    if (ring_slots != 0) begin
-      ring_setup(RING, ring_slots);
-      ring_reader(300);
-    end
-  endtask
-
   task busy(int status_bit, output bit set);
     int unsigned status;
     rd_raw(REG_STATUS, status);
@@ -99,32 +77,6 @@ class hbd_tests_errors;
     if (!ok) return;
     rd_value(addr, value);
     ok = (value & mask) == want;
-  endtask
-
-  task wait_load();
-    longint unsigned start = now();
-    bit loading;
-    wait_cycles(16);
-    forever begin
-      busy(STAT_LOAD_BUSY, loading);
-      if (!loading) break;
-      if (now() - start > 600000) begin
-        check(0, $sformatf("load still busy after %0d cycles", now() - start));
-        return;
-      end
-      wait_cycles(32);
-    end
-    hbd_ref_load_done(model(), last_access_edge());
-    rd(REG_STATUS);
-    rd(REG_LOAD_STATUS);
-  endtask
-
-  task load(int unsigned addr, bytes_t image, int unsigned length = 0);
-    mem_put(addr, image);
-    wr(REG_MODEL_ADDR, addr);
-    wr(REG_MODEL_LEN, length != 0 ? length : image.size());
-    ctrl(CTRL_LOAD);
-    wait_load();
   endtask
 
   task wait_inject();
@@ -168,25 +120,6 @@ class hbd_tests_errors;
     load(IMAGE_A, e.image);
     write_set(c, e, thr, record_mode);
     wr(REG_CTRL, 32'd1 << CTRL_APPLY | 32'd1 << CTRL_SWAP | 32'd1 << CTRL_HIST_CLR);
-  endtask
-
-  function stream_opts_t traffic();
-    stream_opts_t o = stream_opts();
-    o.p_idle = 0.05;
-    o.line_gap = rand_range(0, 6);
-    o.after = rand_range(20, 400);
-    return o;
-  endfunction
-
-  function stream_opts_t back_to_back(int idle);
-    stream_opts_t o = stream_opts();
-    o.after = idle;
-    return o;
-  endfunction
-
-  task settle();
-    wait_stream();
-    wait_cycles(build.latency + 300);
   endtask
 
   function int scene_frames(hbd_case c);
@@ -235,31 +168,12 @@ class hbd_tests_errors;
 
   task closing_checks();
     int unsigned regs[$] = '{REG_STATUS, REG_IRQ_STATUS, REG_LOAD_STATUS, REG_INJ_STATUS,
-                             REG_FRAME_NUM, REG_MODEL_ID0, REG_MODEL_ID1, REG_RING_WR,
-                             REG_RING_RD, REG_REC_INFLIGHT, REG_ECC_INJ};
-    settle();
-    drain(400000);
-    wait_cycles(600);
-    ring_reader_stop();
-    wait_cycles(400);
-    foreach (regs[i]) rd(regs[i]);
-    for (int unsigned a = REG_CNT_ACCEPTED; a <= REG_CNT_DECIDED; a += 4) rd(a);
-    for (int unsigned a = REG_FRAME_W; a <= REG_TRIG_WIDTH; a += 4) rd(a + REG_LIVE_OFS);
-    `CHECK(triggers_seen() == triggers_expected(),
-           ("trigger_o rose %0d times, the model expected %0d", triggers_seen(), triggers_expected()));
-    `CHECK(tready_low_cycles() == 0, ("tready was low in %0d cycles", tready_low_cycles()));
+                             REG_FRAME_NUM, REG_MODEL_ID0, REG_MODEL_ID1, REG_RING_WR, REG_RING_RD,
+                             REG_REC_INFLIGHT, REG_ECC_INJ};
+    closing_sequence(regs, 1);
   endtask
 
   // MODEL IMAGES
-  function void put_word(ref bytes_t b, input int at, input int unsigned w);
-    for (int i = 0; i < 4; i++) b[at + i] = 8'(w >> (8 * i));
-  endfunction
-
-  function void seal(ref bytes_t image);
-    bytes_t covered = new[image.size() - 16](image);
-    put_word(image, image.size() - 16, hbd_tb_crc32(covered));
-  endfunction
-
   function int unsigned body_words();
     return build.trees * ((2 << build.depth) - 1);
   endfunction

@@ -1,7 +1,7 @@
 typedef class hbd_tests_spec;
 typedef class hbd_tests_review;
 
-class hbd_tests_ports;
+class hbd_tests_ports extends hbd_tests_base;
   hbd_tests_spec spec;
   hbd_tests_review review;
 

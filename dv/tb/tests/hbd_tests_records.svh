@@ -17,12 +17,7 @@ class hbd_records_seen_hook extends hbd_record_hook;
   endfunction
 endclass
 
-class hbd_tests_records;
-
-  // MEMORY MAP
-  localparam int unsigned IMAGE = 32'h0010_0000;
-  localparam int unsigned RING_ADDR = 32'h0080_0000;
-  localparam int unsigned RING_SLOTS = 1024;
+class hbd_tests_records extends hbd_tests_base;
 
   // WRITE CHANNEL HOLDS
   localparam int BUFFER = 9;  // TILES_X_MAX + 1 records
@@ -86,16 +81,6 @@ class hbd_tests_records;
     hbd_ref_load_done(model(), last_access_edge());
     rd(REG_LOAD_STATUS);
   endtask
-
-  // Top-left corner of a frame, so a one-tile frame still meets the
-  // frame-length rule of the largest L
-  function hbd_frame crop(hbd_frame f, int side);
-    hbd_frame out = new(side, side);
-    out.pix = new[side * side];
-    for (int y = 0; y < side; y++)
-      for (int x = 0; x < side; x++) out.pix[y * side + x] = f.pix[y * f.w + x];
-    return out;
-  endfunction
 
   function geometry_t geometry(int width, int height, int tile_log2, int tiles_x, int tiles_y);
     geometry_t g;
@@ -175,10 +160,10 @@ class hbd_tests_records;
   task bring_up(hbd_ensemble e);
     rd(REG_BUILD1);
     wr(REG_IRQ_ENABLE, (32'd1 << IRQ_W) - 1);
-    ring_setup(RING_ADDR, RING_SLOTS);
+    ring_setup(RING, RING_SLOTS);
     ring_reader(300);
-    mem_put(IMAGE, e.image);
-    wr(REG_MODEL_ADDR, IMAGE);
+    mem_put(IMAGE_A, e.image);
+    wr(REG_MODEL_ADDR, IMAGE_A);
     wr(REG_MODEL_LEN, e.image.size());
     ctrl(CTRL_LOAD);
     wait_load();
@@ -492,6 +477,8 @@ class hbd_tests_records;
     // frames that all trigger, so three frame records find the buffer full.
     one_tile = geometry(128, 128, 6, 1, 1);
     foreach (c.frame_kind[i]) scenes += int'(c.frame_kind[i] == "scene");
+    // Top-left corners, so a one-tile frame still meets the frame-length rule
+    // of the largest L.
     for (int j = 0; j < 12; j++) frames.push_back(crop(c.frames[j % scenes], 128));
     write_set(c, e, one_tile, 0, 1);
     wr(REG_CTRL, (32'd1 << CTRL_APPLY) | (32'd1 << CTRL_SWAP) | (32'd1 << CTRL_HIST_CLR));

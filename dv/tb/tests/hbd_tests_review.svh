@@ -51,16 +51,9 @@ class hbd_review_decided_hook extends hbd_review_hook;
   endfunction
 endclass
 
-class hbd_tests_review;
+class hbd_tests_review extends hbd_tests_base;
 
-  // MEMORY MAP
-  localparam int unsigned IMAGE_A = 32'h0010_0000;
-  localparam int unsigned IMAGE_B = 32'h0018_0000;
-  localparam int unsigned INJECT_ADDR = 32'h0040_0000;
-  localparam int unsigned RING_ADDR = 32'h0080_0000;
-  localparam int unsigned RING_SLOTS = 1024;
-  localparam int unsigned NEVER_HIT = 32'h7FFF_FFFF;
-  localparam int unsigned ALWAYS_HIT = 32'h8000_0000;
+  // INJECTION VECTORS
   localparam int unsigned INJECT_VECTOR = 128;  // bytes of one feature vector
   localparam int unsigned INJECT_BEAT = 16;
 
@@ -74,45 +67,15 @@ class hbd_tests_review;
 
   typedef int unsigned addr_list_t[$];
 
+  function new();
+    timestamp_load = 64'h0000_0003_0000_4000;
+  endfunction
+
   // BRING-UP AND SOFTWARE STEPS
-  task bring_up();
-    rd(REG_ID);
-    wr(REG_TS_LOAD_LO, 32'h0000_4000);
-    wr(REG_TS_LOAD_HI, 32'h0000_0003);
-    ctrl(CTRL_TS_LOAD);
-    wr(REG_IRQ_ENABLE, (32'd1 << IRQ_W) - 1);
-    ring_setup(RING_ADDR, RING_SLOTS);
-    ring_reader(300);
-  endtask
-
-  task wait_load();
-    longint unsigned start = now();
-    int unsigned status;
-    wait_cycles(16);
-    rd_raw(REG_STATUS, status);
-    while (status & (32'd1 << STAT_LOAD_BUSY)) begin
-      if (now() - start > 600000) begin
-        `CHECK(0, ("load still busy after %0d cycles", now() - start))
-        return;
-      end
-      wait_cycles(32);
-      rd_raw(REG_STATUS, status);
-    end
-    hbd_ref_load_done(model(), last_access_edge());
-    rd(REG_STATUS);
-    rd(REG_LOAD_STATUS);
-  endtask
-
   task load_regs(int unsigned addr, bytes_t image);
     mem_put(addr, image);
     wr(REG_MODEL_ADDR, addr);
     wr(REG_MODEL_LEN, image.size());
-  endtask
-
-  task load(int unsigned addr, bytes_t image);
-    load_regs(addr, image);
-    ctrl(CTRL_LOAD);
-    wait_load();
   endtask
 
   // Software polls INJ_ACTIVE, tells the model when it fell, and compares the
@@ -181,8 +144,8 @@ class hbd_tests_review;
   endtask
 
   task set_injection(hbd_case c, int frames, int tiles);
-    mem_put(INJECT_ADDR, c.inject);
-    wr(REG_INJ_ADDR, INJECT_ADDR);
+    mem_put(INJECT, c.inject);
+    wr(REG_INJ_ADDR, INJECT);
     wr(REG_INJ_FRAMES, frames);
     wr(REG_INJ_TILES, tiles);
   endtask
@@ -218,38 +181,6 @@ class hbd_tests_review;
     `CHECK(tready_low_cycles() == 0, ("tready was low in %0d cycles", tready_low_cycles()))
     info($sformatf("records checked %0d, triggers %0d", records_checked(), triggers_seen()));
   endtask
-
-  function stream_opts_t traffic();
-    stream_opts_t o = stream_opts();
-    o.p_idle = 0.05;
-    o.line_gap = rand_range(0, 6);
-    o.after = rand_range(20, 400);
-    return o;
-  endfunction
-
-  function stream_opts_t back_to_back(int idle = 1);
-    stream_opts_t o = stream_opts();
-    o.after = idle;
-    return o;
-  endfunction
-
-  task wait_started(int tag);
-    bit ok;
-    `WAIT_FOR(ok, frame_number(tag) != 0, 20000000, "a frame to start")
-  endtask
-
-  task settle();
-    wait_stream();
-    wait_cycles(build.latency + 300);
-  endtask
-
-  function bit small_build();
-    return build.tile_max == 64;
-  endfunction
-
-  function string case_name(string suffix);
-    return {small_build() ? "top_small_" : "top_default_", suffix};
-  endfunction
 
   function int scene_frames(hbd_case c);
     int n = 0;
@@ -611,10 +542,10 @@ class hbd_tests_review;
   // One injection with read errors on the given offsets, then a pixel frame
   task inject_with_errors(hbd_case c, addr_list_t bad, int pixel);
     int unsigned status;
-    foreach (bad[i]) mem_error(INJECT_ADDR + bad[i], INJECT_BEAT, 1);
+    foreach (bad[i]) mem_error(INJECT + bad[i], INJECT_BEAT, 1);
     ctrl(CTRL_INJECT);
     wait_inject(400000);
-    foreach (bad[i]) mem_error(INJECT_ADDR + bad[i], INJECT_BEAT, 0);
+    foreach (bad[i]) mem_error(INJECT + bad[i], INJECT_BEAT, 0);
     rd_value(REG_INJ_STATUS, status);
     `CHECK((status >> INJ_ERR_BIT) & 1,
            ("INJ_STATUS 0x%08x after a read error, ERR expected", status))

@@ -8,14 +8,9 @@ typedef class hbd_rules_reset_hook;
 typedef class hbd_rules_handover_hook;
 typedef class hbd_rules_find_hook;
 
-class hbd_tests_rules;
+class hbd_tests_rules extends hbd_tests_base;
 
-  // MEMORY MAP
-  localparam int unsigned IMAGE_A = 32'h0010_0000;
-  localparam int unsigned IMAGE_B = 32'h0018_0000;
-  localparam int unsigned INJECT = 32'h0040_0000;
-  localparam int unsigned RING = 32'h0080_0000;
-  localparam int unsigned RING_SLOTS = 1024;
+  // FEATURE RANGE
   localparam int FEAT_MAX = (1 << 23) - 1;
   localparam int FEAT_MIN = -(1 << 23);
 
@@ -35,72 +30,11 @@ class hbd_tests_rules;
   hbd_rules_trial trials[$];
   hbd_rules_step steps[$];
 
+  function new();
+    timestamp_load = 64'h0000_0005_0002_0000;
+  endfunction
+
   // SOFTWARE STEPS
-  task bring_up(int unsigned ring_slots = RING_SLOTS);
-    rd(REG_ID);
-    wr(REG_TS_LOAD_LO, 32'h0002_0000);
-    wr(REG_TS_LOAD_HI, 32'h0000_0005);
-    ctrl(CTRL_TS_LOAD);
-    wr(REG_IRQ_ENABLE, (32'd1 << IRQ_W) - 1);
-    if (ring_slots != 0) begin
-      ring_setup(RING, ring_slots);
-      ring_reader(300);
-    end
-  endtask
-
-  task wait_load();
-    longint unsigned start = now();
-    int unsigned status;
-    wait_cycles(16);
-    forever begin
-      rd_raw(REG_STATUS, status);
-      if ((status & (32'd1 << STAT_LOAD_BUSY)) == 0) break;
-      if (now() - start > 600000) begin
-        `CHECK(0, ("load still busy after %0d cycles", now() - start))
-        return;
-      end
-      wait_cycles(32);
-    end
-    hbd_ref_load_done(model(), last_access_edge());
-    rd(REG_STATUS);
-    rd(REG_LOAD_STATUS);
-  endtask
-
-  task load(int unsigned addr, bytes_t image, int unsigned len = 0);
-    mem_put(addr, image);
-    wr(REG_MODEL_ADDR, addr);
-    wr(REG_MODEL_LEN, len != 0 ? len : image.size());
-    ctrl(CTRL_LOAD);
-    wait_load();
-  endtask
-
-  function stream_opts_t traffic();
-    stream_opts_t o = stream_opts();
-    o.p_idle = 0.05;
-    o.line_gap = rand_range(0, 6);
-    o.after = rand_range(20, 400);
-    return o;
-  endfunction
-
-  function stream_opts_t back_to_back(int idle);
-    stream_opts_t o = stream_opts();
-    o.after = idle;
-    return o;
-  endfunction
-
-  task settle();
-    wait_stream();
-    wait_cycles(build.latency + 300);
-  endtask
-
-  function bit small_build();
-    return build.tile_max == 64;
-  endfunction
-
-  function string case_name(string suffix);
-    return {small_build() ? "top_small_" : "top_default_", suffix};
-  endfunction
-
   static function int rec_type(record_t r);
     return int'(r.w[0] & 32'hFF);
   endfunction
@@ -121,39 +55,16 @@ class hbd_tests_rules;
     return int'((status >> (STAT_BANK0_LSB + 4 * bank)) & 32'h7);
   endfunction
 
-  task wait_started(int tag);
-    bit ok;
-    `WAIT_FOR(ok, frame_number(tag) != 0, 20000000, "a frame to start")
-  endtask
-
   task closing_checks();
-    int unsigned regs[9] = '{REG_STATUS, REG_IRQ_STATUS, REG_LOAD_STATUS, REG_INJ_STATUS, REG_FRAME_NUM,
-                             REG_MODEL_ID0, REG_MODEL_ID1, REG_RING_WR, REG_REC_INFLIGHT};
-    settle();
-    drain(400000);
-    wait_cycles(600);
-    ring_reader_stop();
-    wait_cycles(400);
-    foreach (regs[i]) rd(regs[i]);
-    for (int unsigned a = REG_CNT_ACCEPTED; a <= REG_CNT_DECIDED; a += 4) rd(a);
-    for (int unsigned a = REG_FRAME_W; a <= REG_TRIG_WIDTH; a += 4) rd(a + REG_LIVE_OFS);
-    `CHECK(triggers_seen() == triggers_expected(),
-           ("trigger_o rose %0d times, the model expected %0d", triggers_seen(), triggers_expected()))
-    `CHECK(tready_low_cycles() == 0, ("tready was low in %0d cycles", tready_low_cycles()))
+    int unsigned regs[$] = '{REG_STATUS, REG_IRQ_STATUS, REG_LOAD_STATUS, REG_INJ_STATUS,
+                             REG_FRAME_NUM, REG_MODEL_ID0, REG_MODEL_ID1, REG_RING_WR,
+                             REG_REC_INFLIGHT};
+    closing_sequence(regs, 1);
   endtask
 
   // MODEL IMAGES
   static function int unsigned word_at(ref bytes_t b, input int at);
     return {b[at + 3], b[at + 2], b[at + 1], b[at]};
-  endfunction
-
-  static function void put_word(ref bytes_t b, input int at, input int unsigned w);
-    for (int i = 0; i < 4; i++) b[at + i] = 8'(w >> (8 * i));
-  endfunction
-
-  static function void seal(ref bytes_t image);
-    bytes_t covered = new[image.size() - 16](image);
-    put_word(image, image.size() - 16, hbd_tb_crc32(covered));
   endfunction
 
   // FRAMES
@@ -208,21 +119,6 @@ class hbd_tests_rules;
     for (int y = 0; y < h; y++)
       for (int x = 0; x < w; x++) out.pix[y * w + x] = f.pix[y * f.w + x];
     return out;
-  endfunction
-
-  // Every channel is ready and the latencies are fixed, so internal events
-  // come at the same edge each time the same stimulus is repeated.
-  function bus_cfg_t steady_bus(int rd_latency);
-    bus_cfg_t b = bus_config();
-    b.ar = 1.0;
-    b.r = 1.0;
-    b.aw = 1.0;
-    b.w = 1.0;
-    b.rd_lat_min = rd_latency;
-    b.rd_lat_max = rd_latency;
-    b.wr_lat_min = 3;
-    b.wr_lat_max = 3;
-    return b;
   endfunction
 
   // TIMING SEEN THROUGH APB
@@ -293,10 +189,6 @@ class hbd_tests_rules;
         return;
       end
     end
-  endtask
-
-  task wait_until(longint unsigned edge_n);
-    if (edge_n > now()) wait_cycles(edge_n - now());
   endtask
 
   // Edge that transfers the last of beats beats counted from base
@@ -1343,9 +1235,9 @@ class hbd_rules_model;
     bytes_t out = new[hbd_ref_image_bytes(build.trees, build.depth)];
     int unsigned head[10] = '{32'h4D44_4248, 1, build.trees, build.depth, classes, id, base[0], base[1], base[2],
                               base[3]};
-    foreach (head[i]) hbd_tests_rules::put_word(out, 4 * i, head[i]);
-    foreach (body[i]) hbd_tests_rules::put_word(out, 64 + 4 * i, body[i]);
-    hbd_tests_rules::seal(out);
+    foreach (head[i]) hbd_tests_base::put_word(out, 4 * i, head[i]);
+    foreach (body[i]) hbd_tests_base::put_word(out, 64 + 4 * i, body[i]);
+    hbd_tests_base::seal(out);
     return out;
   endfunction
 endclass

@@ -80,18 +80,11 @@ class hbd_rules2_changed extends hbd_rules2_until;
   endfunction
 endclass
 
-class hbd_tests_rules2;
+class hbd_tests_rules2 extends hbd_tests_base;
 
   // MEMORY MAP
-  localparam int unsigned IMAGE_A = 32'h0010_0000;
-  localparam int unsigned IMAGE_B = 32'h0018_0000;
   localparam int unsigned IMAGE_C = 32'h0020_0000;
-  localparam int unsigned INJECT = 32'h0040_0000;
   localparam int unsigned INJECT_OTHER = 32'h0048_0000;
-  localparam int unsigned RING = 32'h0080_0000;
-  localparam int unsigned RING_SLOTS = 1024;
-  localparam int unsigned ALWAYS_HIT = 32'h8000_0000;
-  localparam int unsigned NEVER_HIT = 32'h7FFF_FFFF;
   localparam int HOLD_B = 4;  // BVALID held
 
   // A read that completes at edge a shows what the registers held after
@@ -140,6 +133,10 @@ class hbd_tests_rules2;
     endcase
   endtask
 
+  function new();
+    timestamp_load = 64'h0000_0006_0005_0000;
+  endfunction
+
   // SOFTWARE STEPS
   function int unsigned bit_of(int index);
     return 32'd1 << index;
@@ -154,53 +151,16 @@ class hbd_tests_rules2;
     return {prefix, suffix};
   endfunction
 
-  task bring_up(int unsigned ring_slots = RING_SLOTS);
-    rd(REG_ID);
-    wr(REG_TS_LOAD_LO, 32'h0005_0000);
-    wr(REG_TS_LOAD_HI, 32'h0000_0006);
-    ctrl(CTRL_TS_LOAD);
-    wr(REG_IRQ_ENABLE, bit_of(IRQ_W) - 1);
-    if (ring_slots != 0) begin
-      ring_setup(RING, ring_slots);
-      ring_reader(300);
-    end
-  endtask
-
   task status_bit(int index, output bit set);
     int unsigned value;
     rd_raw(REG_STATUS, value);
     set = (value & bit_of(index)) != 0;
   endtask
 
-  task wait_load();
-    longint unsigned start;
-    bit busy;
-    start = now();
-    wait_cycles(16);
-    forever begin
-      status_bit(STAT_LOAD_BUSY, busy);
-      if (!busy) break;
-      if (now() - start > 600000) begin
-        `CHECK(0, ("load still busy after %0d cycles", now() - start))
-        return;
-      end
-      wait_cycles(32);
-    end
-    hbd_ref_load_done(model(), last_access_edge());
-    rd(REG_STATUS);
-    rd(REG_LOAD_STATUS);
-  endtask
-
   task point_load(int unsigned addr, bytes_t image);
     mem_put(addr, image);
     wr(REG_MODEL_ADDR, addr);
     wr(REG_MODEL_LEN, image.size());
-  endtask
-
-  task load(int unsigned addr, bytes_t image);
-    point_load(addr, image);
-    ctrl(CTRL_LOAD);
-    wait_load();
   endtask
 
   task wait_inject();
@@ -303,20 +263,6 @@ class hbd_tests_rules2;
   endfunction
 
   // STIMULUS
-  function stream_opts_t traffic();
-    stream_opts_t o = stream_opts();
-    o.p_idle = 0.05;
-    o.line_gap = rand_range(0, 6);
-    o.after = rand_range(20, 400);
-    return o;
-  endfunction
-
-  function stream_opts_t back_to_back(int idle);
-    stream_opts_t o = stream_opts();
-    o.after = idle;
-    return o;
-  endfunction
-
   function beat_t empty_beat();
     beat_t b;
     b.data = 0;
@@ -338,35 +284,6 @@ class hbd_tests_rules2;
     beats.push_back(b);
     return beats;
   endfunction
-
-  // Every channel ready and fixed latencies, so that internal events come at
-  // the same edge each time the same stimulus is repeated.
-  function bus_cfg_t steady_bus(int rd_latency);
-    bus_cfg_t b = bus_config();
-    b.ar = 1.0;
-    b.r = 1.0;
-    b.aw = 1.0;
-    b.w = 1.0;
-    b.rd_lat_min = rd_latency;
-    b.rd_lat_max = rd_latency;
-    b.wr_lat_min = 3;
-    b.wr_lat_max = 3;
-    return b;
-  endfunction
-
-  task settle();
-    wait_stream();
-    wait_cycles(build.latency + 300);
-  endtask
-
-  task wait_started(int tag);
-    bit ok;
-    `WAIT_FOR(ok, frame_number(tag) != 0, 20000000, "a frame to start")
-  endtask
-
-  task wait_until(longint unsigned at);
-    if (at > now()) wait_cycles(at - now());
-  endtask
 
   // A read with an idle bus completes two edges after it is issued.
   task read_at(int unsigned addr, longint unsigned at, output int unsigned value);
@@ -414,20 +331,10 @@ class hbd_tests_rules2;
   endfunction
 
   task closing_checks();
-    int unsigned regs[10] = '{
-        REG_STATUS, REG_IRQ_STATUS, REG_LOAD_STATUS, REG_INJ_STATUS, REG_FRAME_NUM,
-        REG_MODEL_ID0, REG_MODEL_ID1, REG_RING_WR, REG_RING_RD, REG_REC_INFLIGHT};
-    settle();
-    drain(400000);
-    wait_cycles(600);
-    ring_reader_stop();
-    wait_cycles(400);
-    foreach (regs[i]) rd(regs[i]);
-    for (int unsigned a = REG_CNT_ACCEPTED; a <= REG_CNT_DECIDED; a += 4) rd(a);
-    for (int unsigned a = REG_FRAME_W; a <= REG_TRIG_WIDTH; a += 4) rd(a + REG_LIVE_OFS);
-    `CHECK(triggers_seen() == triggers_expected(), ("trigger_o rose %0d times, the model expected %0d",
-                                                    triggers_seen(), triggers_expected()))
-    `CHECK(tready_low_cycles() == 0, ("tready was low in %0d cycles", tready_low_cycles()))
+    int unsigned regs[$] = '{REG_STATUS, REG_IRQ_STATUS, REG_LOAD_STATUS, REG_INJ_STATUS,
+                             REG_FRAME_NUM, REG_MODEL_ID0, REG_MODEL_ID1, REG_RING_WR, REG_RING_RD,
+                             REG_REC_INFLIGHT};
+    closing_sequence(regs, 1);
   endtask
 
   function hbd_rules2_injected watch_injected();

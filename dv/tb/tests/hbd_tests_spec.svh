@@ -30,17 +30,10 @@ typedef enum int {
 typedef class hbd_spec_pixel_hook;
 typedef class hbd_spec_inject_hook;
 
-class hbd_tests_spec;
+class hbd_tests_spec extends hbd_tests_base;
 
   // MEMORY MAP
-  localparam int unsigned IMAGE_A = 32'h0010_0000;
-  localparam int unsigned IMAGE_B = 32'h0018_0000;
-  localparam int unsigned INJECT = 32'h0040_0000;
-  localparam int unsigned RING = 32'h0080_0000;
   localparam int unsigned RING_OTHER = 32'h0090_0000;
-  localparam int unsigned RING_SLOTS = 1024;
-  localparam int unsigned NEVER_HIT = 32'h7FFF_FFFF;
-  localparam int unsigned ALWAYS_HIT = 32'h8000_0000;
   localparam int HOLD_B = 4;  // BVALID held
 
   // REGISTER OFFSETS BY ACCESS TYPE
@@ -94,65 +87,9 @@ class hbd_tests_spec;
     endcase
   endtask
 
-  // SOFTWARE STEPS
-  task bring_up(int unsigned ring_slots = RING_SLOTS);
-    rd(REG_ID);
-    wr(REG_TS_LOAD_LO, 32'h0001_0000);
-    wr(REG_TS_LOAD_HI, 32'h0000_0001);
-    ctrl(CTRL_TS_LOAD);
-    wr(REG_IRQ_ENABLE, (32'd1 << IRQ_W) - 1);
-    if (ring_slots != 0) begin
-      ring_setup(RING, ring_slots);
-      ring_reader(300);
-    end
-  endtask
-
-  task wait_load();
-    longint unsigned start = now();
-    int unsigned status;
-
-    wait_cycles(16);
-    forever begin
-      rd_raw(REG_STATUS, status);
-      if (!(status & (32'd1 << STAT_LOAD_BUSY))) break;
-      if (now() - start > 600000) begin
-        check(0, $sformatf("load still busy after %0d cycles", now() - start));
-        return;
-      end
-      wait_cycles(32);
-    end
-    hbd_ref_load_done(model(), last_access_edge());
-    rd(REG_STATUS);
-    rd(REG_LOAD_STATUS);
-  endtask
-
-  task load(int unsigned addr, bytes_t image);
-    mem_put(addr, image);
-    wr(REG_MODEL_ADDR, addr);
-    wr(REG_MODEL_LEN, image.size());
-    ctrl(CTRL_LOAD);
-    wait_load();
-  endtask
-
-  task wait_inject(longint unsigned timeout);
-    longint unsigned start = now();
-    int unsigned status;
-
-    wait_cycles(16);
-    forever begin
-      rd_raw(REG_STATUS, status);
-      if (!(status & (32'd1 << STAT_INJ_ACTIVE))) break;
-      if (now() - start > timeout) begin
-        check(0, $sformatf("injection still active after %0d cycles", timeout));
-        return;
-      end
-      wait_cycles(64);
-    end
-    hbd_ref_inject_done(model(), last_access_edge());
-    wait_cycles(build.latency + 300);
-    rd(REG_STATUS);
-    rd(REG_INJ_STATUS);
-  endtask
+  function new();
+    timestamp_load = 64'h0000_0001_0001_0000;
+  endfunction
 
   // SET HELPERS
   function hbd_spec_set_t regs(int unsigned flat[]);
@@ -215,33 +152,6 @@ class hbd_tests_spec;
   endfunction
 
   // STIMULUS
-  function stream_opts_t traffic();
-    stream_opts_t o = stream_opts();
-    o.p_idle = 0.05;
-    o.line_gap = rand_range(0, 6);
-    o.after = rand_range(20, 400);
-    return o;
-  endfunction
-
-  function stream_opts_t back_to_back(int idle);
-    stream_opts_t o = stream_opts();
-    o.after = idle;
-    return o;
-  endfunction
-
-  task settle();
-    wait_stream();
-    wait_cycles(build.latency + 300);
-  endtask
-
-  function bit small_build();
-    return build.tile_max == 64;
-  endfunction
-
-  function string case_name(string suffix);
-    return {small_build() ? "top_small_" : "top_default_", suffix};
-  endfunction
-
   function int scene_frames(hbd_case c);
     int n = 0;
     foreach (c.frame_kind[i]) n += c.frame_kind[i] == "scene";
@@ -257,14 +167,6 @@ class hbd_tests_spec;
 
   function hbd_frame scene(hbd_case c, int i);
     return c.frames[i % scene_frames(c)];
-  endfunction
-
-  function hbd_frame crop(hbd_frame f, int side);
-    hbd_frame out = new(side, side);
-    out.pix = new[side * side];
-    for (int y = 0; y < side; y++)
-      for (int x = 0; x < side; x++) out.pix[y * side + x] = f.pix[y * f.w + x];
-    return out;
   endfunction
 
   function beat_t blank_beat();
@@ -300,20 +202,9 @@ class hbd_tests_spec;
   endfunction
 
   task closing_checks();
-    int unsigned regs_read[8] = '{REG_STATUS, REG_IRQ_STATUS, REG_LOAD_STATUS, REG_INJ_STATUS,
+    int unsigned regs_read[$] = '{REG_STATUS, REG_IRQ_STATUS, REG_LOAD_STATUS, REG_INJ_STATUS,
                                   REG_FRAME_NUM, REG_RING_WR, REG_RING_RD, REG_REC_INFLIGHT};
-
-    settle();
-    drain(400000);
-    wait_cycles(600);
-    ring_reader_stop();
-    wait_cycles(400);
-    foreach (regs_read[i]) rd(regs_read[i]);
-    for (int unsigned a = REG_CNT_ACCEPTED; a <= REG_CNT_DECIDED; a += 4) rd(a);
-    for (int unsigned a = REG_FRAME_W; a <= REG_TRIG_WIDTH; a += 4) rd(a + REG_LIVE_OFS);
-    `CHECK(triggers_seen() == triggers_expected(),
-           ("trigger_o rose %0d times, the model expected %0d", triggers_seen(), triggers_expected()))
-    `CHECK(tready_low_cycles() == 0, ("tready was low in %0d cycles", tready_low_cycles()))
+    closing_sequence(regs_read, 1);
   endtask
 
   function bit timestamp_near(longint unsigned ts0, longint unsigned loaded, longint unsigned value,
