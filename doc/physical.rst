@@ -557,8 +557,9 @@ stopped before or early in detailed routing to make room for the lane in
 earlier runs. In the latest runs, which shared the machine with the lane,
 ``scorer_lane`` and the test runs, ``div`` (40,871 cells), ``ensemble`` and
 ``moments_small`` (``hbd_moments`` whole at the small build, 37,209 cells)
-were stopped in global routing, ``features_flux`` (27,564 cells) at the start
-of detailed routing and ``features_small`` (``hbd_features`` whole at the
+were stopped in global routing, ``log2`` (22,205 cells) at 80 % of its first
+detailed-routing pass, ``features_flux`` (27,564 cells) at the start of
+detailed routing and ``features_small`` (``hbd_features`` whole at the
 small build, 73,032 cells) in placement, each because it could not finish
 within the working session. ``scorer_small`` was not run again. The glue
 logic of ``hbd_moments`` and ``hbd_features`` is therefore still laid out in
