@@ -73,7 +73,17 @@ that each test runs at. A count that depends on
 timing (the ring reader's ``RING_RD`` writes, and the waits that count a
 check only when they had to wait) moves with the random stream, which the two
 versions did not share, and it moved over the same range under both when the
-seed was varied.
+seed was varied. With both versions drawing from one random stream in a
+probe copy, the 71 tests of the small CI set gave the same logs and output
+files under both.
+
+The env is about 1.5 times slower than the C++ sequencer was (``main`` at
+the small build: 12.1 to 12.7 s of CPU against 8.2 to 8.6 s), because every
+waiting test thread is woken at every edge, which keeps the threads' order
+fixed. Within one edge, the read slave acts before the resumed test threads
+because Verilator runs plain ``always`` blocks first. The logs of all 71
+tests depend on that order, and the language does not guarantee it.
+``records_log()`` keeps every checked record for the whole run.
 
 Accuracy
 --------

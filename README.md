@@ -175,5 +175,6 @@ probe or by reasoning, with the document that explains it.
 - A reset of the block alone with read bursts outstanding stalls a slave that was not reset with it (verification notes, Errors and resets).
 - The injector's 24-frame bound and the lane and feature FIFO bounds are asserted in simulation, not proved (verification notes, Formal proofs).
 - The trigger's pulse witness and the model store's RETIRING wait are searched at reduced sizes (verification notes, Formal proofs).
+- The top-level env relies on Verilator's order of processes within one edge, and it is about 1.5 times slower than the C++ sequencer was (verification notes, Top-level testbench).
 - Mutant m14 is proved equivalent with SymbiYosys, not with eqy or mcy (verification notes, Mutation).
 - Limits found by reading the design: scrub read rate, maintenance starved by long injections, `ECC_INJ` timing, unspecified ring changes (microarchitecture, Known limits).
