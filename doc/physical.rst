@@ -566,12 +566,13 @@ logic of ``hbd_moments`` and ``hbd_features`` is therefore still laid out in
 no unit.
 
 The gate-level runs are the steps of ``make gates`` on the small build at
-main 20402f7 (the current RTL), whose netlist has 264,797 standard cells. The reset check
+main 20402f7, whose netlist has 264,797 standard cells. The reset check
 passed in Icarus: all ten control outputs known for 64 cycles, and prdata
 known and as expected in all 24 register reads. ``main`` on the flat
 netlist passed 2,107 of 2,107 checks (and the onnx scoring 448 of 448), with
 432 of 432 decisions equal to the double-precision ensemble. The run took
-28 minutes. The test had failed in an earlier version of the flow (wrong
+28 minutes, on the earlier C++ top-level testbench. ``main`` has not run on
+the netlist with the SystemVerilog testbench yet. The test had failed in an earlier version of the flow (wrong
 record words, ``trigger_o`` never rising) because the flattening inlined the
 macro models without ``proc``, which left every macro memory without its
 writes in the Verilator netlist. ``verilator_bin`` keeps about 8.6 GB while

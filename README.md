@@ -114,7 +114,7 @@ development machine.
 | features correctly rounded against double precision | 99.9997 % of 371,460, worst 0.50004 LSB (one DLOGMIN value next to a tie) | at least 99.9 %, none over 1 LSB | `make accuracy` |
 | decisions in the CI sets | accuracy 100 % of 1,280 (default and small), stress 99.92 % of 1,280 (one disagreement each) | at least 99.9 % | `make test` (top_default, top_small) |
 | two 4096 x 4096 frames | 128 of 128 decisions agree, every record and trigger equal to the model | | `dv/tb/run.sh default full4k` |
-| small-build netlist (264,797 cells) | control outputs known 64 cycles after reset from X, `apb_prdata` known in 24 reads, `main` 2,107 passed, 0 failed | the RTL's result | `make gates` |
+| small-build netlist (264,797 cells) | control outputs known 64 cycles after reset from X, `apb_prdata` known in 24 reads, `main` 2,107 passed, 0 failed (on the earlier C++ top-level testbench) | the RTL's result | `make gates` |
 | log2 unit error | at most 0.293 x 2^-32 over 718,545 inputs | below 2^-32 | `make test` (log2) |
 | log2 features exact in the feature unit test | 100 % (default, small, large) | at least 99.9 % | `make test` (features) |
 | scores equal to onnxruntime on the block's features | every valid record | | `make test` (top_*: onnx) |
@@ -126,7 +126,7 @@ development machine.
 | scrub pass time | 2 x W x SCRUB_INT cycles at intervals 1, 2 and 8 | one word every SCRUB_INT cycles | `make test` (model_store) |
 | code coverage | 100.0 % of 3,520 lines and 99.95 % of 2,075 branches (1 not reached), 13 exclusions with reasons, every cover point hit | 90 % of lines and of branches | `make coverage` |
 | mutation campaign | 29 of 30 killed, 1 proved equivalent (m14), none survived or waived | a survivor gets a test or a proof, at most two waived | `make mutants` |
-| `make ci` wall time | 31 minutes (1,843 s) on a clean clone with an empty HOME, held to 4 cores, with three layouts sharing the machine | about 30 minutes | `.ci/run` |
+| `make ci` wall time | 48 minutes (2,857 s) on a clean clone with an empty HOME, on a machine shared with an accuracy run, a gate-level run and layouts (load average about 20); 8,300,078 checks passed, 71 top-level tests each at the default and small builds, 5 middle, 6 large, 32 formal tasks | about 30 minutes | `.ci/run` |
 
 ## Layout
 
@@ -175,6 +175,8 @@ probe or by reasoning, with the document that explains it.
 - A reset of the block alone with read bursts outstanding stalls a slave that was not reset with it (verification notes, Errors and resets).
 - The injector's 24-frame bound and the lane and feature FIFO bounds are asserted in simulation, not proved (verification notes, Formal proofs).
 - The trigger's pulse witness and the model store's RETIRING wait are searched at reduced sizes (verification notes, Formal proofs).
+- `make ci` took 48 minutes on the loaded machine against about 30, and the top-level runs are about 1.5 times slower than on the earlier C++ testbench (verification notes, Top-level testbench).
+- `make gates` has not been run on the SystemVerilog top-level testbench, so its `main` figure is that of the earlier C++ testbench (physical implementation, Gate level).
 - The top-level env relies on Verilator's order of processes within one edge, and it is about 1.5 times slower than the C++ sequencer was (verification notes, Top-level testbench).
 - Mutant m14 is proved equivalent with SymbiYosys, not with eqy or mcy (verification notes, Mutation).
 - Limits found by reading the design: scrub read rate, maintenance starved by long injections, `ECC_INJ` timing, unspecified ring changes (microarchitecture, Known limits).
