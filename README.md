@@ -177,6 +177,6 @@ probe or by reasoning, with the document that explains it.
 - The trigger's pulse witness and the model store's RETIRING wait are searched at reduced sizes (verification notes, Formal proofs).
 - `make ci` took 48 minutes on the loaded machine against about 30, and the top-level runs are about 1.5 times slower than on the earlier C++ testbench (verification notes, Top-level testbench).
 - `make gates` has not been run on the SystemVerilog top-level testbench, so its `main` figure is that of the earlier C++ testbench (physical implementation, Gate level).
-- The top-level env relies on Verilator's order of processes within one edge, and it is about 1.5 times slower than the C++ sequencer was (verification notes, Top-level testbench).
+- The top-level env relies on Verilator's order of processes within one edge (verification notes, Top-level testbench).
 - Mutant m14 is proved equivalent with SymbiYosys, not with eqy or mcy (verification notes, Mutation).
 - Limits found by reading the design: scrub read rate, maintenance starved by long injections, `ECC_INJ` timing, unspecified ring changes (microarchitecture, Known limits).
