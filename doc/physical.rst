@@ -571,8 +571,10 @@ passed in Icarus: all ten control outputs known for 64 cycles, and prdata
 known and as expected in all 24 register reads. ``main`` on the flat
 netlist passed 2,107 of 2,107 checks (and the onnx scoring 448 of 448), with
 432 of 432 decisions equal to the double-precision ensemble. The run took
-28 minutes, on the earlier C++ top-level testbench. ``main`` has not run on
-the netlist with the SystemVerilog testbench yet. The test had failed in an earlier version of the flow (wrong
+28 minutes, on the earlier C++ top-level testbench. Run again on the
+SystemVerilog testbench at the same RTL, the reset check passed again and
+``main`` passed 2,112 of 2,112 checks on the netlist, the same count as on
+the RTL, with 432 of 432 decisions and 448 of 448 onnx scores. The test had failed in an earlier version of the flow (wrong
 record words, ``trigger_o`` never rising) because the flattening inlined the
 macro models without ``proc``, which left every macro memory without its
 writes in the Verilator netlist. ``verilator_bin`` keeps about 8.6 GB while

@@ -114,7 +114,7 @@ development machine.
 | features correctly rounded against double precision | 99.9997 % of 371,460, worst 0.50004 LSB (one DLOGMIN value next to a tie) | at least 99.9 %, none over 1 LSB | `make accuracy` |
 | decisions in the CI sets | accuracy 100 % of 1,280 (default and small), stress 99.92 % of 1,280 (one disagreement each) | at least 99.9 % | `make test` (top_default, top_small) |
 | two 4096 x 4096 frames | 128 of 128 decisions agree, every record and trigger equal to the model | | `dv/tb/run.sh default full4k` |
-| small-build netlist (264,797 cells) | control outputs known 64 cycles after reset from X, `apb_prdata` known in 24 reads, `main` 2,107 passed, 0 failed (on the earlier C++ top-level testbench) | the RTL's result | `make gates` |
+| small-build netlist (264,797 cells) | control outputs known 64 cycles after reset from X, `apb_prdata` known in 24 reads, `main` 2,112 passed, 0 failed, as on the RTL | the RTL's result | `make gates` |
 | log2 unit error | at most 0.293 x 2^-32 over 718,545 inputs | below 2^-32 | `make test` (log2) |
 | log2 features exact in the feature unit test | 100 % (default, small, large) | at least 99.9 % | `make test` (features) |
 | scores equal to onnxruntime on the block's features | every valid record | | `make test` (top_*: onnx) |
@@ -176,7 +176,6 @@ probe or by reasoning, with the document that explains it.
 - The injector's 24-frame bound and the lane and feature FIFO bounds are asserted in simulation, not proved (verification notes, Formal proofs).
 - The trigger's pulse witness and the model store's RETIRING wait are searched at reduced sizes (verification notes, Formal proofs).
 - `make ci` took 48 minutes on the loaded machine against about 30, and the top-level runs are about 1.5 times slower than on the earlier C++ testbench (verification notes, Top-level testbench).
-- `make gates` has not been run on the SystemVerilog top-level testbench, so its `main` figure is that of the earlier C++ testbench (physical implementation, Gate level).
 - The top-level env relies on Verilator's order of processes within one edge (verification notes, Top-level testbench).
 - Mutant m14 is proved equivalent with SymbiYosys, not with eqy or mcy (verification notes, Mutation).
 - Limits found by reading the design: scrub read rate, maintenance starved by long injections, `ECC_INJ` timing, unspecified ring changes (microarchitecture, Known limits).
