@@ -304,13 +304,83 @@ Formal proofs
   for the task limit on a loaded machine.
 - A READY bank lost through a lane read cannot happen in the block and is
   covered only by the model-store proof, which leaves lane errors free.
-- The tree lanes' context FIFO (4 entries), frame FIFO (4) and vector FIFO
-  (2) and the feature engine's control FIFO (2) are large enough only because
-  tiles are at least 16 cycles apart and a tile has at least 4 slots (W and T
-  at least 64). This is asserted in simulation (``a_ctx_room``,
-  ``a_frame_room``, ``a_vec_room``, ``a_slots_min``, ``a_ctrl_room``) and
-  proved nowhere. No top-level build runs 8, 32 or 64 slots per tile, and the
-  lane unit test runs 4 slots at depth 8 only in one build.
+- The four FIFOs of the scoring path are proved to have room for every push
+  and data for every pop, unbounded by k-induction, in ``formal/features``,
+  ``formal/scorer`` and ``formal/ensemble_fifo``. Each proof also bounds the
+  FIFO's level, and a reach task shows that the bound is met, so no proof is
+  vacuous. They run at the small and default builds and at a four-slot build
+  (PIXEL_W 12, TILE_MAX 64, LANES 16, TREES 64, DEPTH 4). The middle and
+  large builds were not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - FIFO (depth)
+     - unit, proof
+     - assertions
+     - level proved and reached
+   * - control FIFO (2)
+     - ``hbd_features``, ``formal/features``
+     - ``a_ctrl_room``, ``a_ctrl_pop``
+     - 2 (full), reached at step 3
+   * - context FIFO (4)
+     - ``hbd_scorer``, ``formal/scorer``
+     - ``a_ctx_room``, ``a_ctx_present``
+     - 1 at small (step 3), 2 at default (step 21); at four slots at most
+       3, and 2 reached (step 9)
+   * - frame FIFO (4)
+     - ``hbd_ensemble``, ``formal/ensemble_fifo``
+     - ``a_frame_room``, ``a_frame_present``
+     - 2, reached at step 20
+   * - vector FIFO (2)
+     - ``hbd_ensemble``, ``formal/ensemble_fifo``
+     - ``a_vec_room``, ``a_vec_present``
+     - 1 at 16 slots (step 18), 2 at four slots (step 10)
+
+- The harnesses drive each unit's input under these rules, each stated in
+  the harness with the specification rule it comes from:
+
+  - tile tokens at least 16 cycles apart, because a tile is at least 64
+    pixels wide (specification, Geometry). The feature-engine and scorer
+    harnesses take it, and none of the proofs above depends on it;
+  - at the feature engine, any three consecutive control tokens at least 79
+    cycles apart, the engine's latency. A frame carries one start and one
+    end token and spans at least T lines of W/4 beats, so the geometry rules
+    give about 1,024 cycles. ``reach_short_gap_small`` cuts the rule to 78
+    cycles, and the room check then fails at step 79, when a third token
+    arrives in the cycle in which the first leaves;
+  - at the scorer, each frame enters whole through one of the two streams,
+    and the stream changes only while the scorer holds no token
+    (specification, Feature injection). A frame without tiles, an injection
+    aborted before its first vector, is followed by nothing until the scorer
+    is empty (specification, Read errors). The injector holds a token until
+    it is taken;
+  - at the ensemble, every tile brings exactly TREES / LANES slot results,
+    at least 4 by the build rules (specification, Build parameters), with
+    gaps anywhere in the stream, and the same rule for a frame without
+    tiles.
+
+- The scorer proof assumes that the feature stream never meets a full
+  feature queue. That bound (``a_ft_room``) rests on the band structure of
+  the pixel path and is still checked only in simulation.
+- The context FIFO bound follows from the slot count alone: a SOF issues at
+  least TREES / LANES + 2 cycles after the previous one, and a SOF stays
+  3 (DEPTH + 1) cycles in the lanes. With 4 slots and DEPTH 7 or 8 that
+  argument allows four SOFs in the lanes, so the FIFO's room there rests on
+  the 16-cycle tile spacing, which the proof's invariants do not use. Those
+  builds are not proved, and neither is a fullest level of 3 at the
+  four-slot build, whose search did not end within the task limit.
+- ``a_slots_min`` is a build check that guards the vector copy-down of the
+  lanes. The scorer proof also proves ``a_vec_tile``: every level group
+  compares each slot with the vector of that slot's own tile. The harness
+  writes a running count into each tile's index and vector to tell tiles
+  apart. This is proved at 16 slots (small and default) and at 4 slots.
+- The feature-engine proof reads the whole unit, and only the control-token
+  path is in the cone of its assertions. The scorer proof reads the tree
+  lanes as black boxes and removes them, because no checked register
+  depends on them, and it leaves the maintenance port idle. yices did not
+  close the scorer's induction step within the task limit, and bitwuzla
+  closes it in seconds.
 
 Mutation
 --------

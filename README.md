@@ -173,7 +173,7 @@ probe or by reasoning, with the document that explains it.
 - Several tests rely on a timing measured at the ports repeating on a second run (verification notes, Timing that tests measure on a repeat).
 - Reset inside an APB access and a release just before an edge are not tested (verification notes, Errors and resets).
 - A reset of the block alone with read bursts outstanding stalls a slave that was not reset with it (verification notes, Errors and resets).
-- The injector's 24-frame bound and the lane and feature FIFO bounds are asserted in simulation, not proved (verification notes, Formal proofs).
+- The injector's 24-frame bound is proved only in part, and the lane and feature FIFO bounds are proved only at the small, default and a four-slot build, with the feature queue's bound assumed (verification notes, Formal proofs).
 - The trigger's pulse witness and the model store's RETIRING wait are searched at reduced sizes (verification notes, Formal proofs).
 - `make ci` took 48 minutes on the loaded machine against about 30, and the top-level runs are about 1.5 times slower than on the earlier C++ testbench (verification notes, Top-level testbench).
 - The top-level env relies on Verilator's order of processes within one edge (verification notes, Top-level testbench).
