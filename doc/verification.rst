@@ -364,10 +364,11 @@ Formal proofs
   feature queue. That bound (``a_ft_room``) rests on the band structure of
   the pixel path and is still checked only in simulation.
 - The context FIFO bound follows from the slot count alone: a SOF issues at
-  least TREES / LANES + 2 cycles after the previous one, and a SOF stays
-  3 (DEPTH + 1) cycles in the lanes. With 4 slots and DEPTH 7 or 8 that
-  argument allows four SOFs in the lanes, so the FIFO's room there rests on
-  the 16-cycle tile spacing, which the proof's invariants do not use. Those
+  least TREES / LANES + 2 cycles after the previous one, or once a frame
+  without tiles has left the lanes, and a SOF stays 3 (DEPTH + 1) cycles in
+  the lanes. With 4 slots and DEPTH 7 or 8 that argument lets a SOF issue
+  while four are in the lanes, so the FIFO's room there rests on the
+  16-cycle tile spacing, which the proof's invariants do not use. Those
   builds are not proved, and neither is a fullest level of 3 at the
   four-slot build, whose search did not end within the task limit.
 - ``a_slots_min`` is a build check that guards the vector copy-down of the
