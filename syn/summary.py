@@ -1,9 +1,11 @@
 import re
 import sys
 
+NUMBER = r"(-?[\d.]+)"
 LINE = re.compile(
-    r"^timing: (\S+) cells (\d+) flops (\d+) macros (\d+) worst_slack_ps (-?[\d.]+) "
-    r"tns_ps (-?[\d.]+) start (\S+) end (\S+)$"
+    rf"^timing: (\S+) cells (\d+) flops (\d+) macros (\d+) cell_area_um2 {NUMBER} "
+    rf"macro_area_um2 {NUMBER} wc_slack_ps {NUMBER} wc_tns_ps {NUMBER} "
+    rf"bc_slack_ps {NUMBER} bc_tns_ps {NUMBER} start (\S+) end (\S+)$"
 )
 
 rows = []
@@ -21,11 +23,17 @@ for path in sys.argv[1:]:
         continue
     rows.append(found[0].groups())
 
-print("| unit | cells | flops | macros | worst setup slack (ps) | TNS (ps) | worst path |")
-print("|---|---:|---:|---:|---:|---:|---|")
-for name, cells, flops, macros, slack, tns, start, end in rows:
-    print(f"| {name} | {cells} | {flops} | {macros} | {slack} | {tns} | {start} to {end} |")
-    if float(slack) < 0:
+print(
+    "| unit | cells | flops | macros | cell area (um2) | macro area (um2) "
+    "| WC setup slack (ps) | WC TNS (ps) | BC setup slack (ps) | BC TNS (ps) | WC worst path |"
+)
+print("|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|")
+for name, cells, flops, macros, cell_area, macro_area, wc, wc_tns, bc, bc_tns, start, end in rows:
+    print(
+        f"| {name} | {cells} | {flops} | {macros} | {cell_area} | {macro_area} "
+        f"| {wc} | {wc_tns} | {bc} | {bc_tns} | {start} to {end} |"
+    )
+    if float(wc) < 0 or float(bc) < 0:
         failed = True
 
 sys.exit(1 if failed else 0)
