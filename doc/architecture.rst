@@ -289,8 +289,9 @@ The RAM wrappers pick each array's shape by the smallest footprint including
 the placement halo, and they map every array of 32 or 64 words of the lanes
 to a macro as well. This puts the middle node levels on tiles of the 128x64
 register file rather than on one 2048x39 SRAM each, which takes about 2.4
-times less area for those levels. Each lane then holds 19 macros, and
-``make synth`` counts 341 in the default build.
+times less area for those levels. Each lane then holds 19 macros, and the
+default build holds 341 (322 in the scorer, 15 in the feature engine and 4 in
+the recorder, as counted by ``make synth-units``).
 
 Feature engine
 --------------

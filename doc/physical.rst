@@ -2,8 +2,8 @@ Herberton-BDT physical implementation
 =====================================
 
 The block is laid out with the stock OpenROAD flow on ASAP7 at the 360 MHz
-core clock. The full default build has about 470,000 cells and 341 macros,
-which is far beyond what the flow routes on our machines, so we lay it out
+core clock. The full default build had 518,470 cells and 341 macros when it
+was last synthesized (see Synthesis), which is far beyond what the flow routes on our machines, so we lay it out
 unit by unit. Every unit uses the same configuration (``syn/config.mk``) and
 the same constraints (``syn/constraint.sdc``), which put a 2,778 ps clock on
 ``clk`` and input and output delays of 30 % of the period on every other
@@ -14,100 +14,193 @@ Synthesis
 ---------
 
 ``make synth-units`` synthesizes each unit alone through the flow's synthesis
-step with the ASAP7 macros (``-DHBD_ASAP7``) and times the unplaced netlist at
-the slow corner with ``syn/constraint.sdc``. ``make synth`` does the same for
-the whole default build. Each tree lane keeps its hierarchy through
+step with the ASAP7 macros (``-DHBD_ASAP7``) and times the unplaced netlist
+with ``syn/constraint.sdc`` at the WC and BC corners. ``make synth`` does the
+same for the whole default build. Each tree lane keeps its hierarchy through
 synthesis, so that its registered copies of the shared read and maintenance
-signals are not merged again. Before placement only data pins are timed,
-because resets are unbuffered until then.
+signals are not merged again. Before placement only data pins and setup are
+timed, because resets are unbuffered and the clock is ideal until then. The
+cell count includes the macros. The cell area is the sum of the standard-cell
+footprints, and the macro area that of the macro outlines.
 
-.. list-table:: Unplaced units at the default build (``make synth-units``)
+.. list-table:: Unplaced units at the default build, main cc65724 (``make synth-units``)
    :header-rows: 1
 
    * - unit
      - cells
      - flops
      - macros
-     - worst setup slack (ps)
-   * - ``hbd_ingress``
-     - 3,723
-     - 1,014
+     - cell area (um²)
+     - macro area (um²)
+     - WC setup slack (ps)
+     - BC setup slack (ps)
+   * - ``hbd_mul_wide`` 34 x 52
+     - 11,894
+     - 751
      - 0
-     - 961
-   * - ``hbd_moments``
-     - 59,025
-     - 9,322
+     - 1,563
      - 0
-     - 615
-   * - ``hbd_mul_wide`` 43 x 52
-     - 14,755
-     - 834
+     - 1,433
+     - 1,900
+   * - ``hbd_mul_wide`` 43 x 43
+     - 12,120
+     - 701
      - 0
-     - 1,263
+     - 1,599
+     - 0
+     - 1,506
+     - 1,900
    * - ``hbd_div`` 88/87
      - 40,871
      - 10,607
      - 0
+     - 7,064
+     - 0
      - 1,517
+     - 1,900
    * - ``hbd_log2``
-     - 21,922
-     - 2,696
+     - 22,205
+     - 2,688
      - 0
-     - 1,515
-   * - ``hbd_features`` (with history)
-     - 101,980
-     - 20,341
-     - 15
-     - 1,067
-   * - ``hbd_tree_lane``
-     - 14,112
-     - 680
-     - 19
-     - 1,364
-   * - ``hbd_scorer`` (16 lanes)
-     - 279,241
-     - 22,921
-     - 322
-     - 845
-   * - ``hbd_ensemble``
-     - 30,267
-     - 5,537
+     - 3,002
      - 0
-     - 851
-   * - ``hbd_model_store``
-     - 11,733
-     - 2,048
-     - 0
-     - 806
-   * - ``hbd_recorder``
-     - 14,419
-     - 2,750
-     - 4
-     - 1,054
-   * - ``hbd_regs``
-     - 11,625
-     - 2,105
-     - 0
-     - 971
+     - 1,497
+     - 1,900
    * - ``hbd_crc32``
      - 1,461
      - 32
      - 0
+     - 228
+     - 0
      - 1,499
+     - 1,731
+   * - ``hbd_moments``
+     - 59,025
+     - 9,322
+     - 0
+     - 8,348
+     - 0
+     - 615
+     - 1,313
+   * - ``hbd_ingress``
+     - 3,882
+     - 1,046
+     - 0
+     - 669
+     - 0
+     - 963
+     - 1,040
+   * - ``hbd_features`` (with history)
+     - 101,980
+     - 20,341
+     - 15
+     - 16,052
+     - 4,213
+     - 1,067
+     - 1,784
+   * - ``hbd_tree_lane``
+     - 14,377
+     - 689
+     - 19
+     - 1,493
+     - 7,788
+     - 1,379
+     - 1,645
+   * - ``hbd_scorer`` (16 lanes)
+     - 283,600
+     - 23,631
+     - 322
+     - 32,279
+     - 126,442
+     - 843
+     - 983
+   * - ``hbd_ensemble``
+     - 30,267
+     - 5,537
+     - 0
+     - 4,485
+     - 0
+     - 851
+     - 1,420
+   * - ``hbd_model_store``
+     - 12,936
+     - 2,228
+     - 0
+     - 1,885
+     - 0
+     - 719
+     - 925
+   * - ``hbd_recorder``
+     - 14,622
+     - 2,750
+     - 4
+     - 2,083
+     - 936
+     - 895
+     - 1,005
+   * - ``hbd_regs``
+     - 11,612
+     - 2,108
+     - 0
+     - 1,680
+     - 0
+     - 956
+     - 1,098
 
-The unit rows were run before the maintenance queue (skid buffer, per-lane
-request copies and the two-stage read response), the registered issue flags
-and the held header check, which change ``hbd_scorer``, ``hbd_tree_lane`` and
-``hbd_model_store``. Those units were synthesized again only inside the full
-build. Keeping the lane hierarchy raised the full design from 470,416 cells
-(an earlier diagnostic run) to over 500,000, and the cause was not analysed.
+The units were synthesized two at a time by their ``synth-<unit>`` targets
+beside the layouts, and ``make synth-units`` then timed all 14 again from
+those netlists and passed. The total negative slack is 0 at both corners in
+every row. Every unit is timed alone with the 30 % port delays, so the worst
+WC path of ``hbd_ingress``, ``hbd_scorer``, ``hbd_model_store`` and
+``hbd_recorder`` runs from an input straight to an output and carries both
+delays. At BC the paths from a flop to an output port, which hold only the
+clock-to-output delay, set the figure of about 1,900 ps in the multipliers,
+the divider and log2.
 
-``make synth`` on the full default build gave 518,470 cells,
-68,843 flops and 341 macros with the flow's stock memory limit, and a worst
-setup slack of +459 ps (TNS 0) on the path from ``apb_paddr[5]`` to a counter
-register of ``hbd_regs``. It took about 90 minutes on the loaded machine. It
-was run before the two fixes of the release review (Design review, Release
-review, rows 18 and 19), which change the register block and the recorder.
+These rows include the maintenance queue, the registered issue flags, the
+held header check and the two fixes of the release review (Design review,
+Release review, rows 18 and 19). Against the unit rows run before them:
+
+- ``hbd_scorer`` grew from 279,241 to 283,600 cells and from 22,921 to
+  23,631 flops, and its WC slack went from 845 to 843 ps;
+- ``hbd_tree_lane`` grew from 14,112 to 14,377 cells, and its WC slack rose
+  from 1,364 to 1,379 ps;
+- ``hbd_model_store`` grew from 11,733 to 12,936 cells and from 2,048 to
+  2,228 flops, and its WC slack fell from 806 to 719 ps, on the path from the
+  ``reg_scrub_interval`` input to the ``mnt_req_valid`` output;
+- ``hbd_recorder`` grew from 14,419 to 14,622 cells, and its WC slack fell
+  from 1,054 to 895 ps, on the path from the ``reg_ring_cfg_wr`` input to the
+  ``rec_ring_wr`` output, which the ring fix made combinational;
+- ``hbd_regs`` changed from 11,625 to 11,612 cells, and its WC slack from
+  971 to 956 ps;
+- ``hbd_ingress`` grew from 3,723 to 3,882 cells and from 1,014 to 1,046
+  flops, and its WC slack went from 961 to 963 ps.
+
+``hbd_moments``, ``hbd_div``, ``hbd_features``, ``hbd_ensemble`` and
+``hbd_crc32`` gave exactly the counts and WC slacks of the earlier rows.
+
+The earlier table had one multiplier row at 43 x 52, which the build does
+not instantiate, and log2 at an input width of 36. The two multiplier rows
+and the log2 row are now at the widths of the feature engine
+(``syn/synth.mk``).
+
+``make synth`` on the full default build did not finish at main cc65724. The
+flow's synthesis was stopped by the kernel's out-of-memory killer after
+85 minutes, in its first ABC mapping pass, which maps the flattened
+``hbd_top`` logic before the 16 lane modules. Yosys held 1.4 GB, and two
+detailed-routing runs of other layouts held about 18 GB of the machine's
+24 GB. The run left no netlist and no timing line, and the target failed.
+That pass alone had run for more than 70 minutes, so a second run could not
+finish within the working session and was not started.
+
+The last full-build figures are those of main dc02815, which predates the
+two release-review fixes: 518,470 cells, 68,843 flops and 341 macros with
+the flow's stock memory limit, and a worst WC setup slack of +459 ps
+(TNS 0) on the path from ``apb_paddr[5]`` to a counter register of
+``hbd_regs``. That run timed the WC corner only and gave no area. It took
+about 90 minutes on the loaded machine. Keeping the lane hierarchy had
+raised the full design from 470,416 cells in an earlier diagnostic run, and
+the cause was not analysed.
 
 Timing limits
 -------------
