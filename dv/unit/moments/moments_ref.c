@@ -127,8 +127,9 @@ static int pend_user, pend_last;
 static long pend_edge;
 
 static long cnt_model[6], cnt_dut[6];  // accept short long missing stray inj_drop
+static long cnt_last[6];           // events the model counted at the last edge
 static long last_edge = -1;        // last edge seen out of reset
-static long last_event_edge = -1;  // last edge at which the model counted an event
+static long near_passed, near_held;  // resets next to an event, by outcome
 static long frames_accepted, tiles_seen, releases_seen;
 static long pend_mismatch, in_frame_mismatch;
 static long hist_clears;
@@ -461,12 +462,6 @@ static void compare_token(long edge, int kind, int tile, const svBitVecVal *data
   last_tile_edge = edge;
 }
 
-static long events_counted(void) {
-  long sum = 0;
-  for (int i = 0; i < 6; i++) sum += cnt_model[i];
-  return sum;
-}
-
 // One rising edge. Inputs and outputs are the values held in the cycle that
 // this edge ends, and the beat is the one this edge transfers.
 void ref_edge(long long edge, svBit xfer, unsigned long long tdata, svBit tuser, svBit tlast,
@@ -482,9 +477,10 @@ void ref_edge(long long edge, svBit xfer, unsigned long long tdata, svBit tuser,
 
   // S0 cycle of the previous edge's beat
   accept_now = 0;
-  long counted = events_counted();
+  long before[6];
+  memcpy(before, cnt_model, sizeof before);
   process_beat((long)edge, inj_active, inj_accept, hist_clr, inj_exit, &start, &drop);
-  if (events_counted() != counted) last_event_edge = (long)edge;
+  for (int i = 0; i < 6; i++) cnt_last[i] = cnt_model[i] - before[i];
   last_edge = (long)edge;
   if (sof_req != start || inj_drop != drop) {
     snprintf(msg, sizeof msg, "sof_req %d inj_drop %d, expected %d %d", sof_req, inj_drop, start,
@@ -576,16 +572,43 @@ void ref_note(svBit ok, const char *what) { check(ok, -1, what); }
 // pulse and context answer still awaited is lost with the pending history
 // reset and clear persistence. The next tuser starts a fresh frame that
 // carries no flag from before the reset.
-// An event counted at the last edge has its count edge one edge later, after
-// the reset, and the unit may or may not have passed it on by then. Its
-// count is not decided, so near_event tells the testbench that the reset was
-// placed too close to it.
-void ref_reset(int *open, int *at_line, int *at_beat, int *tokens, svBit *near_event) {
+// An event that the model counted at the last edge has its count edge at this
+// edge, in reset, so the unit may or may not have passed it on. Either
+// outcome is taken, the model's count follows the unit's, and near_event
+// returns how many such events there were. Every other event must already
+// have been passed on.
+void ref_reset(int *open, int *at_line, int *at_beat, int *tokens, int *near_event) {
+  static const char *cnt_name[6] = {"accept", "short", "long", "missing", "stray", "inj_drop"};
+  char msg[160];
   *open = st == ST_OPEN;
   *at_line = line;
   *at_beat = beat;
   *tokens = tok_tail - tok_head;
-  *near_event = last_event_edge >= 0 && last_event_edge == last_edge;
+  *near_event = 0;
+  for (int i = 0; i < 6; i++) {
+    long behind = cnt_model[i] - cnt_dut[i];
+    long near = last_edge >= 0 ? cnt_last[i] : 0;
+    if (near == 0) {
+      snprintf(msg, sizeof msg, "%s events %ld at the reset, expected %ld", cnt_name[i],
+               cnt_dut[i], cnt_model[i]);
+      check(behind == 0, last_edge, msg);
+      continue;
+    }
+    *near_event += (int)near;
+    if (behind == 0) {
+      near_passed++;
+      passed++;
+    } else if (behind == near) {
+      near_held++;
+      passed++;
+      cnt_model[i] -= near;
+    } else {
+      snprintf(msg, sizeof msg, "%s events %ld at a reset next to %ld of them, expected %ld or %ld",
+               cnt_name[i], cnt_dut[i], near, cnt_model[i] - near, cnt_model[i]);
+      fail(last_edge, msg);
+    }
+  }
+  memset(cnt_last, 0, sizeof cnt_last);
   tok_head = tok_tail;
   rel_head = rel_tail;
   lb_head = lb_tail;
@@ -600,6 +623,12 @@ void ref_reset(int *open, int *at_line, int *at_beat, int *tokens, svBit *near_e
   hist_pend = 0;
   cp_pend = 0;
   hist_req_after = 0;
+}
+
+// Resets next to an event so far, passed on and not passed on.
+void ref_near_outcomes(int *passed_on, int *held) {
+  *passed_on = (int)near_passed;
+  *held = (int)near_held;
 }
 
 // Compares the event counts at a quiet point.
@@ -633,10 +662,11 @@ int ref_finish(long long edge, int *n_passed, int *n_failed) {
   snprintf(msg, sizeof msg, "EOF %ld cycles after the last beat, budget %d", max_eof_lat,
            param("LAT_FRONT"));
   check(max_eof_lat >= 0 && max_eof_lat <= param("LAT_FRONT"), (long)edge, msg);
-  printf("frames %d (accepted %ld), tiles %ld, releases %ld, pending resets cleared %ld\n",
-         nframes, frames_accepted, tiles_seen, releases_seen, hist_clears);
+  printf("%lld edges, frames %d (accepted %ld), tiles %ld, releases %ld, pending resets cleared %ld\n",
+         edge, nframes, frames_accepted, tiles_seen, releases_seen, hist_clears);
   printf("events: accept %ld short %ld long %ld missing %ld stray %ld inj_drop %ld\n",
          cnt_model[0], cnt_model[1], cnt_model[2], cnt_model[3], cnt_model[4], cnt_model[5]);
+  printf("resets next to an event: %ld passed on, %ld not passed on\n", near_passed, near_held);
   printf("latency after the last beat's edge: last tile %ld, EOF %ld cycles\n", max_tile_lat,
          max_eof_lat);
   *n_passed = (int)passed;

@@ -1,13 +1,14 @@
 #!/bin/sh
 # Builds and runs the ingress and moments unit testbench from the repository root,
 # at the default build, at TILE_MAX 1024 and at the small build. The default
-# scenarios also run at TILE_MAX 1024.
+# scenarios also run at TILE_MAX 1024. SEED picks the stimulus, 1 unless set.
 set -e
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 cd "$root"
 
 BUILDS="default large small"
 RUNS="default:default large:large large:default small:small"
+SEED=${SEED:-1}
 
 params() {
   case $1 in
@@ -56,7 +57,7 @@ for run in $RUNS; do
     name="$name $suite"
   fi
   log="$build/run_$suite.log"
-  "$build/obj/tb_moments" +suite=$suite +verilator+seed+1 +verilator+rand+reset+2 \
+  "$build/obj/tb_moments" +suite=$suite +seed="$SEED" +verilator+seed+1 +verilator+rand+reset+2 \
     +verilator+error+limit+1000 +verilator+quiet > "$log" 2>&1 || true
   grep -v -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | sed "s/^/$name: /"
   line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)

@@ -62,7 +62,11 @@ module tb_moments;
     output int at_line,
     output int at_beat,
     output int tokens,
-    output bit near_event
+    output int near_event
+  );
+  import "DPI-C" function void ref_near_outcomes(
+    output int passed_on,
+    output int held
   );
   import "DPI-C" function void ref_counts(input string what);
   import "DPI-C" function int ref_finish(
@@ -254,6 +258,36 @@ module tb_moments;
     int gap_percent;
     int single_x, single_y;
 
+    // SplitMix64 draws, seeded from +seed, so that the stimulus does not
+    // depend on the simulator's own generator
+    static longint unsigned draw_state;
+
+    static function void seed_draws(longint unsigned seed);
+      draw_state = seed * 64'h9E37_79B9_7F4A_7C15;
+    endfunction
+
+    static function int unsigned draw();
+      longint unsigned z;
+      draw_state += 64'h9E37_79B9_7F4A_7C15;
+      z = draw_state;
+      z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+      z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+      return 32'((z ^ (z >> 31)) >> 32);
+    endfunction
+
+    // from lo to hi, swapped when hi < lo as $urandom_range does
+    static function int unsigned draw_range(int unsigned hi, int unsigned lo);
+      int unsigned swap;
+      longint unsigned span;
+      if (hi < lo) begin
+        swap = hi;
+        hi = lo;
+        lo = swap;
+      end
+      span = {32'd0, hi - lo} + 64'd1;
+      return lo + 32'({32'd0, draw()} % span);
+    endfunction
+
     static function cfg_t make_cfg(int w, int h, int tlog2, int x0, int y0, int tx, int ty, int ped,
                                    int sat, int thr);
       cfg_t c;
@@ -298,21 +332,21 @@ module tb_moments;
 
     function bit [15:0] lane_value(pattern_t pat, cfg_t c, int x, int y);
       int full = (1 << PIXEL_W) - 1;
-      bit [15:0] upper = 16'($urandom()) & ~16'(full);  // bits above PIXEL_W are ignored
+      bit [15:0] upper = 16'(draw()) & ~16'(full);  // bits above PIXEL_W are ignored
       int t = 1 << c.tlog2;
       case (pat)
-        PAT_RANDOM: return upper | 16'($urandom_range(full, 0));
+        PAT_RANDOM: return upper | 16'(draw_range(full, 0));
         PAT_SPOTS:
-        if ($urandom_range(31, 0) == 0) return upper | 16'($urandom_range(full, 0));
-        else return upper | 16'(c.ped + $urandom_range(63, 0));
+        if (draw_range(31, 0) == 0) return upper | 16'(draw_range(full, 0));
+        else return upper | 16'(c.ped + draw_range(63, 0));
         PAT_ONES: return 16'hffff;
         PAT_SINGLE:
         if (x == single_x && y == single_y) return upper | 16'(full);
-        else return upper | 16'($urandom_range(c.thr + c.ped, 0));
+        else return upper | 16'(draw_range(c.thr + c.ped, 0));
         PAT_EMPTY_TILE:
         if (x >= c.x0 + t && x < c.x0 + 2 * t && y >= c.y0 && y < c.y0 + t)
-          return upper | 16'($urandom_range(c.ped, 0));
-        else return upper | 16'($urandom_range(full, 0));
+          return upper | 16'(draw_range(c.ped, 0));
+        else return upper | 16'(draw_range(full, 0));
         default: return 16'h0;
       endcase
     endfunction
@@ -322,7 +356,7 @@ module tb_moments;
       b.data = data;
       b.user = user;
       b.last = last;
-      b.gap = (gap == 0 || $urandom_range(99, 0) >= gap) ? 0 : $urandom_range(4, 1);
+      b.gap = (gap == 0 || draw_range(99, 0) >= gap) ? 0 : draw_range(4, 1);
       b.inj_set = 0;
       b.inj_level = 0;
       b.inj_cmd = 0;
@@ -347,7 +381,7 @@ module tb_moments;
       end
       if (sp.run > 0) begin
         for (int i = 0; i < sp.run; i++)
-        push_beat({$urandom(), $urandom()}, 1, sp.run_last_mask[i%32], sp.gap);
+        push_beat({draw(), draw()}, 1, sp.run_last_mask[i%32], sp.gap);
       end else begin
         for (int y = 0; y < sp.c.h && !done; y++) begin
           for (int b = 0; b < bpl && !done; b++) begin
@@ -361,7 +395,7 @@ module tb_moments;
               push_beat(d, (y == 0 && b == 0), last, sp.gap);
               if (cut_here) begin
                 for (int i = 0; i < sp.strays; i++)
-                push_beat({$urandom(), $urandom()}, 0, (i == sp.strays - 1), sp.gap);
+                push_beat({draw(), draw()}, 0, (i == sp.strays - 1), sp.gap);
                 done = 1;
               end
             end
@@ -379,7 +413,7 @@ module tb_moments;
 
     function cfg_t random_cfg(int max_side);
       cfg_t c;
-      int   tl = $urandom_range((TILE_LOG2_MAX > 8) ? 8 : TILE_LOG2_MAX, TILE_LOG2_MIN);
+      int   tl = draw_range((TILE_LOG2_MAX > 8) ? 8 : TILE_LOG2_MAX, TILE_LOG2_MIN);
       int   t = 1 << tl;
       int tx, ty, w, h, x0, y0;
       int full = (1 << PIXEL_W) - 1;
@@ -387,15 +421,15 @@ module tb_moments;
         tl--;
         t = t / 2;
       end
-      tx = $urandom_range((max_side / t > 8) ? 8 : max_side / t, 1);
-      ty = $urandom_range(max_side / t, 1);
+      tx = draw_range((max_side / t > 8) ? 8 : max_side / t, 1);
+      ty = draw_range(max_side / t, 1);
       while (tx * ty > 64) ty--;
-      w = tx * t + 4 * $urandom_range((max_side - tx * t) / 4, 0);
-      h = ty * t + $urandom_range(max_side - ty * t, 0);
+      w = tx * t + 4 * draw_range((max_side - tx * t) / 4, 0);
+      h = ty * t + draw_range(max_side - ty * t, 0);
       h = (h / 4) * 4;
       if (h < ty * t) h = ty * t;
-      x0 = 4 * $urandom_range((w - tx * t) / 4, 0);
-      y0 = $urandom_range(h - ty * t, 0);
+      x0 = 4 * draw_range((w - tx * t) / 4, 0);
+      y0 = draw_range(h - ty * t, 0);
       c = make_cfg(
           w,
           h,
@@ -404,13 +438,13 @@ module tb_moments;
           y0,
           tx,
           ty,
-          $urandom_range(
+          draw_range(
               full / 8, 0
           ),
-          $urandom_range(
+          draw_range(
               full + 100, full / 2
           ),
-          $urandom_range(
+          draw_range(
               full / 2, 0)
       );
       return c;
@@ -434,7 +468,9 @@ module tb_moments;
   int noisy;  // reset cycles with an output valid or set
   int reset_keep;  // beats left queued at a reset
   int reset_open, reset_line, reset_beat, reset_tokens;
-  bit reset_near;
+  int reset_near;  // events whose count edge fell in the reset
+  int near_places;  // resets placed next to an event
+  int near_held_seen;  // events not passed on before the last reset
 
   // DRIVER
   int gap_left;
@@ -448,7 +484,7 @@ module tb_moments;
 
   function automatic bit [CTX_W-1:0] random_ctx();
     bit [CTX_W-1:0] x;
-    for (int i = 0; i < CTX_W; i += 32) x[i+:32] = $urandom();
+    for (int i = 0; i < CTX_W; i += 32) x[i+:32] = stimulus::draw();
     x[CTX_INJECTED] = 0;
     x[CTX_HIST_RESET] = 0;
     x[CTX_CLR_PERSIST] = 0;
@@ -494,23 +530,23 @@ module tb_moments;
 
     // context answer, and now and then the context of an injected frame,
     // which the ingress must ignore, with unrelated live values
-    foreign = !ctx_due && rst_n && ($urandom_range(999, 0) < foreign_permille);
+    foreign = !ctx_due && rst_n && (stimulus::draw_range(999, 0) < foreign_permille);
     // An answer due in reset is lost, as the registers reset with the unit.
     reg_ctx_valid  <= rst_n && (ctx_due || foreign);
     ctx_own        <= rst_n && ctx_due;
-    reg_apply_geom <= rst_n && (ctx_due || foreign) && ($urandom_range(99, 0) < apply_percent);
+    reg_apply_geom <= rst_n && (ctx_due || foreign) && (stimulus::draw_range(99, 0) < apply_percent);
     if (foreign) begin
       reg_ctx        <= random_ctx();
-      cfg_frame_w    <= DIM_W'($urandom());
-      cfg_frame_h    <= DIM_W'($urandom());
-      cfg_tile_log2  <= TLOG2_W'($urandom());
-      cfg_grid_x0    <= DIM_W'($urandom());
-      cfg_grid_y0    <= DIM_W'($urandom());
-      cfg_tiles_x    <= TILES_X_W'($urandom());
-      cfg_tiles_y    <= TILES_Y_W'($urandom());
-      cfg_pedestal   <= 16'($urandom());
-      cfg_sat_level  <= 16'($urandom());
-      cfg_bright_thr <= 16'($urandom());
+      cfg_frame_w    <= DIM_W'(stimulus::draw());
+      cfg_frame_h    <= DIM_W'(stimulus::draw());
+      cfg_tile_log2  <= TLOG2_W'(stimulus::draw());
+      cfg_grid_x0    <= DIM_W'(stimulus::draw());
+      cfg_grid_y0    <= DIM_W'(stimulus::draw());
+      cfg_tiles_x    <= TILES_X_W'(stimulus::draw());
+      cfg_tiles_y    <= TILES_Y_W'(stimulus::draw());
+      cfg_pedestal   <= 16'(stimulus::draw());
+      cfg_sat_level  <= 16'(stimulus::draw());
+      cfg_bright_thr <= 16'(stimulus::draw());
     end
     if (ctx_due) begin
       reg_ctx        <= random_ctx();
@@ -545,8 +581,8 @@ module tb_moments;
         if (cur_beat.pulse_delay == 0) pulse_now |= cur_beat.pulse;
         else pulse_later[cur_beat.pulse_delay-1] |= cur_beat.pulse;
       end
-      reg_hist_clr    <= pulse_now[0] || ($urandom_range(999, 0) < pulse_percent);
-      inj_exit        <= pulse_now[1] || ($urandom_range(999, 0) < pulse_percent);
+      reg_hist_clr    <= pulse_now[0] || (stimulus::draw_range(999, 0) < pulse_percent);
+      inj_exit        <= pulse_now[1] || (stimulus::draw_range(999, 0) < pulse_percent);
     end
     inj_accept <= 0;
 
@@ -567,9 +603,9 @@ module tb_moments;
       s_axis_tlast  <= cur_beat.last;
     end else begin
       s_axis_tvalid <= 0;
-      s_axis_tdata  <= {$urandom(), $urandom()};
-      s_axis_tuser  <= 1'($urandom());
-      s_axis_tlast  <= 1'($urandom());
+      s_axis_tdata  <= {stimulus::draw(), stimulus::draw()};
+      s_axis_tuser  <= 1'(stimulus::draw());
+      s_axis_tlast  <= 1'(stimulus::draw());
       if (beat_armed) gap_left--;
     end
   end
@@ -703,7 +739,7 @@ module tb_moments;
     foreign_permille = 0;
     random_mix(30, 128, 0);
     foreign_permille = 10;
-    reset_traffic();
+    reset_places();
   endtask
 
   // History reset and clear persistence on back-to-back frames, with each
@@ -776,24 +812,24 @@ module tb_moments;
     $display("random mix, %0d pulses per 1000 cycles", pulses);
     pulse_percent = pulses;
     for (int i = 0; i < count; i++) begin
-      int kind = $urandom_range(9, 0);
+      int kind = stimulus::draw_range(9, 0);
       c = stim.random_cfg(max_side);
-      stim.gap_percent = $urandom_range(3, 0) * 10;
+      stim.gap_percent = stimulus::draw_range(3, 0) * 10;
       if (kind < 5) begin
-        stim.frame(c, pattern_t'($urandom_range(1, 0)));
+        stim.frame(c, pattern_t'(stimulus::draw_range(1, 0)));
       end else if (kind < 8) begin
-        cut_t cut = cut_t'($urandom_range(3, 1));
-        int   cut_line = $urandom_range(c.h - 1, 0);
-        int   cut_beat = (cut == CUT_LONG) ? c.w / 4 - 1 : $urandom_range(c.w / 4 - 2, 0);
-        stim.frame(c, PAT_SPOTS, cut, cut_line, cut_beat, $urandom_range(3, 0));
+        cut_t cut = cut_t'(stimulus::draw_range(3, 1));
+        int   cut_line = stimulus::draw_range(c.h - 1, 0);
+        int   cut_beat = (cut == CUT_LONG) ? c.w / 4 - 1 : stimulus::draw_range(c.w / 4 - 2, 0);
+        stim.frame(c, PAT_SPOTS, cut, cut_line, cut_beat, stimulus::draw_range(3, 0));
       end else if (kind == 8) begin
-        stim.tuser_run(c, $urandom_range(8, 1), $urandom());
+        stim.tuser_run(c, stimulus::draw_range(8, 1), stimulus::draw());
       end else begin
         stim.frame(c, PAT_RANDOM);
         inj = !inj;
         stim.specs[$].inj_set = 1;
         stim.specs[$].inj_level = inj;
-        stim.specs[$].inj_cmd = 1'($urandom());
+        stim.specs[$].inj_cmd = 1'(stimulus::draw());
       end
     end
     stim.frame(c, PAT_RANDOM);
@@ -811,11 +847,16 @@ module tb_moments;
   // queued. Beats keep flowing, so those sent in reset are lost and the rest
   // are stray. rst_n is released just after an edge, as the top's reset
   // synchronizer releases it.
-  task automatic reset_at(int index, int delay, int hold, int keep, bit mid_cycle);
+  // The beats after index go without gaps up to the reset, except for pause
+  // idle cycles before the next one, so that the reset meets the planned beat
+  // in frames sent with gaps too.
+  task automatic reset_at(int index, int delay, int hold, int keep, bit mid_cycle, int pause = 0);
     int seen = marks;
     foreach (stim.specs[i]) stim.build_spec(stim.specs[i]);
     stim.specs.delete();
     stim.beats[index].mark = 1;
+    for (int i = index + 1; i <= index + delay + 2 && i < stim.beats.size(); i++)
+      stim.beats[i].gap = (i == index + 1) ? pause : 0;
     while (marks == seen) @(posedge clk);
     repeat (delay) @(posedge clk);
     if (mid_cycle) @(negedge clk);
@@ -832,9 +873,13 @@ module tb_moments;
   // After the reset two frames must come out exact and unflagged, because no
   // history reset or clear persistence survives it and no pulse is sent.
   // open, line and tokens say where the reset must have met the frame
-  // (line -1 for any line).
-  task automatic reset_check(string name, cfg_t c, int open, int line, bit tokens);
+  // (line -1 for any line). near says that the reset was placed between
+  // edges e + 1 and e + 2 of a beat at edge e that counts an event.
+  task automatic reset_check(string name, cfg_t c, int open, int line, bit tokens, bit near = 0);
     string place;
+    int gap = stim.gap_percent;
+    int passed_on, held;
+    ref_near_outcomes(passed_on, held);
     sof_log.delete();
     sof_log_on = 1;
     stim.gap_percent = 20;
@@ -842,9 +887,18 @@ module tb_moments;
     stim.frame(stim.random_cfg(192), PAT_SPOTS);
     run_queue();
     sof_log_on = 0;
-    stim.gap_percent = 0;
+    stim.gap_percent = gap;
 
-    ref_note(!reset_near, $sformatf("%s: reset placed at an event, so its count is open", name));
+    if (near) begin
+      near_places++;
+      ref_note(reset_near == 1, $sformatf(
+               "%s: %0d events with their count edge in the reset, expected 1", name, reset_near));
+      $display("%s: event %s", name, (held == near_held_seen) ? "passed on" : "not passed on");
+    end else begin
+      ref_note(reset_near == 0, $sformatf("%s: reset placed at an event, so its count is open",
+                                          name));
+    end
+    near_held_seen = held;
     place = $sformatf("open %0d line %0d beat %0d", reset_open, reset_line, reset_beat);
     ref_note(reset_open == open && (line < 0 || reset_line == line), $sformatf(
              "%s: reset met %s, expected open %0d line %0d", name, place, open, line));
@@ -855,50 +909,61 @@ module tb_moments;
     ref_counts(name);
   endtask
 
-  task automatic reset_traffic();
-    cfg_t c = stim.make_cfg(256, 192, 6, 64, 64, 3, 2, 50, 60000, 2000);
-    int   bpl = 64;
-    $display("reset under traffic");
+  // Places are set from the geometry. The first one (T = 64, 3 x 2 tiles,
+  // the last band ending on the frame's last line) runs without gaps, and the
+  // second, with lines below the grid, with gaps and the other reset timing
+  // at each event.
+  task automatic reset_traffic(cfg_t c, int gap);
+    int bpl = c.w / 4;
+    int t = 1 << c.tlog2;
+    int first_band = c.y0 + 26;
+    int line_end = c.y0 + t / 2 + 4;
+    int band_end = c.y0 + t - 1;
+    int grid_end = (c.x0 + c.tx * t) / 4 - 1;
+    int last_band = c.y0 + (c.ty - 1) * t + 22;
+    int last = c.h * bpl - 1;
+    bit flip = gap > 0;
+    $display("reset under traffic, %0d x %0d at T = %0d, %0d %% gaps", c.w, c.h, t, gap);
     pulse_percent = 0;
     apply_percent = 0;
-    stim.gap_percent = 0;
+    stim.gap_percent = gap;
 
     // during a line of the first band, with a history reset pending
     stim.frame(c, PAT_SPOTS);
     stim.specs[$].pulse = 2'b01;
     stim.specs[$].pulse_delay = 1;
-    reset_at(90 * bpl + 33, 0, 3, 5, 0);
-    reset_check("mid-line, first band", c, 1, 90, 0);
+    reset_at(first_band * bpl + bpl / 2 + 1, 0, 3, 5, 0);
+    reset_check("mid-line, first band", c, 1, first_band, 0);
 
     // during a line of the last band, whose stray tail holds a tlast
     stim.frame(c, PAT_RANDOM);
-    reset_at(150 * bpl + 42, 1, 1, 30, 1);
-    reset_check("mid-line, last band", c, 1, 150, 0);
+    reset_at(last_band * bpl + bpl * 2 / 3, 1, 1, 30, 1);
+    reset_check("mid-line, last band", c, 1, last_band, 0);
 
     // at a line end, with both flags pending for the next frame
     stim.frame(c, PAT_SPOTS);
     stim.specs[$].pulse = 2'b11;
     stim.specs[$].pulse_delay = 1;
-    reset_at(100 * bpl + bpl - 1, 0, 2, 0, 0);
-    reset_check("line end", c, 1, 101, 0);
+    reset_at(line_end * bpl + bpl - 1, 0, 2, 0, 0);
+    reset_check("line end", c, 1, line_end + 1, 0);
 
-    // at the end of a band's last line, with its tiles in the fold
+    // at the grid's last beat on a band's last line, with its tiles in the fold
     stim.frame(c, PAT_RANDOM);
-    reset_at(127 * bpl + bpl - 1, 0, 4, 3, 1);
-    reset_check("band end", c, 1, 128, 1);
+    reset_at(band_end * bpl + grid_end, 0, 4, 3, 1);
+    reset_check("band end", c, 1, (grid_end == bpl - 1) ? band_end + 1 : band_end, 1);
 
     // after an accepted last beat, with the last band and EOF in flight and
     // clear persistence pending
     stim.frame(c, PAT_SPOTS);
     stim.specs[$].pulse = 2'b10;
     stim.specs[$].pulse_delay = 1;
-    reset_at(192 * bpl - 1, 2, 2, 0, 0);
+    reset_at(last, 2, 2, 0, 0);
     reset_check("frame end", c, 0, -1, 1);
 
     // the same with the next frame back to back, in its first line
     stim.frame(c, PAT_RANDOM);
     stim.frame(c, PAT_SPOTS);
-    reset_at(192 * bpl - 1, 4, 1, 0, 1);
+    reset_at(last, 4, 1, 0, 1);
     reset_check("frame end, next frame started", c, 1, 0, 1);
 
     // between a frame's start request and its context answer
@@ -912,8 +977,57 @@ module tb_moments;
     reset_at(19 * bpl + bpl - 2, 0, 2, 40, 0);
     reset_check("tuser in reset", c, 1, 19, 0);
 
+    // in a tvalid gap in mid-line
+    stim.frame(c, PAT_SPOTS);
+    reset_at(line_end * bpl + 9, 1, 2, 0, 1, 4);
+    reset_check("tvalid gap", c, 1, line_end, 0);
+
+    // NEXT TO AN EVENT
+    // The reset falls between edges e + 1 and e + 2 of the beat at edge e
+    // that counts the event.
+    stim.frame(c, PAT_RANDOM);
+    reset_at(last, 0, 2, 0, flip);
+    reset_check("accepted at the reset", c, 0, -1, 1, 1);
+
+    stim.frame(c, PAT_SPOTS, CUT_SHORT, first_band, 20, 3);
+    reset_at(first_band * bpl + 20, 0, 1, 0, !flip);
+    reset_check("short line at the reset", c, 0, first_band, 0, 1);
+
+    stim.frame(c, PAT_RANDOM, CUT_LONG, last_band, bpl - 1, 2);
+    reset_at(last_band * bpl + bpl - 1, 0, 2, 0, flip);
+    reset_check("long line at the reset", c, 0, last_band, 1, 1);
+
+    // the next frame's tuser starts a frame in the same cycle
+    stim.frame(c, PAT_SPOTS, CUT_MISSING, last_band, 0);
+    stim.frame(c, PAT_RANDOM);
+    reset_at(last_band * bpl, 0, 1, 0, !flip);
+    reset_check("missing line at the reset", c, 1, 0, 1, 1);
+
+    stim.frame(c, PAT_SPOTS, CUT_SHORT, line_end, 10, 4);
+    reset_at(line_end * bpl + 12, 0, 1, 0, flip);
+    reset_check("stray beat at the reset", c, 0, line_end, 0, 1);
+
     pulse_percent = 5;
     apply_percent = 25;
+    stim.gap_percent = 0;
+  endtask
+
+  // Both outcomes at an event are allowed, and every such reset must have
+  // given exactly one of them.
+  task automatic reset_places();
+    int passed_on, held;
+    cfg_t second;
+    if (TILE_MAX >= 128) second = stim.make_cfg(384, 288, 7, 128, 16, 2, 2, 20, 50000, 1500);
+    else second = stim.make_cfg(320, 200, 6, 32, 4, 4, 3, 20, 3000, 500);
+    near_places = 0;
+    reset_traffic(stim.make_cfg(256, 192, 6, 64, 64, 3, 2, 50, 60000, 2000), 0);
+    reset_traffic(second, 20);
+    ref_near_outcomes(passed_on, held);
+    ref_note(passed_on + held == near_places, $sformatf(
+             "%0d resets next to an event, %0d passed on and %0d not passed on", near_places,
+             passed_on, held));
+    $display("resets next to an event: %0d, %0d passed on, %0d not passed on", near_places,
+             passed_on, held);
   endtask
 
   task automatic suite_large();
@@ -947,14 +1061,18 @@ module tb_moments;
     foreign_permille = 0;
     random_mix(20, 128, 0);
     foreign_permille = 10;
-    reset_traffic();
+    reset_places();
   endtask
 
   // MAIN
   initial begin
     string suite;
     int n_passed, n_failed;
+    longint unsigned seed;
     if (!$value$plusargs("suite=%s", suite)) suite = "default";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    stimulus::seed_draws(seed);
+    $display("seed %0d", seed);
 
     ref_param("PIXEL_W", PIXEL_W);
     ref_param("HIST_CLEARS_MIN", (suite == "large") ? 0 : 1);
