@@ -52,6 +52,10 @@ module hbd_trigger_checker #(
   reg [7:0] chk_pulse_width_q;
   reg [8:0] chk_high_q;
 
+  // A test that breaks the decision rules on purpose clears this for that
+  // phase. Verilator ignores the scope of $assertoff, so the switch is here.
+  reg chk_decision_rules_on = 1'b1;
+
   wire chk_pixel_decision = dec_valid && !dec_injected;
   wire        chk_own_decision = chk_pixel_decision && chk_timed_q && !chk_decided_q &&
       (dec_frame == chk_frame_q);
@@ -91,15 +95,15 @@ module hbd_trigger_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) ing_last_beat |-> !chk_timed_q);
 
   a_decision_timed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_decision_rules_on)
       chk_pixel_decision |-> chk_timed_q && !chk_decided_q && !ing_last_beat);
 
   a_decision_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_decision_rules_on)
       chk_timed_q && chk_since_q == RISE_GAP - 1 |-> chk_decided_q || chk_own_decision);
 
   a_decision_frame :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_decision_rules_on)
       chk_pixel_decision && chk_timed_q && !ing_last_beat |-> dec_frame == chk_frame_q);
 
   a_width_legal :

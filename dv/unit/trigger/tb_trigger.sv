@@ -282,13 +282,12 @@ module tb_trigger #(
         dec_trig_width = 8'(urand(256));
         dec_frame      = 32'(urand(1 << 30));
       end
-      // The stale frames break the checker's decision rules on purpose, and
-      // $assertoff acts on every assertion in this simulator, so the checker
-      // is off for them and the pin is checked here alone.
+      // The stale frames break the checker's decision rules on purpose, so
+      // only those rules are off for them and the pin rules stay on.
       if (next == stale_from) begin
-        $assertoff;
+        u_dut.u_hbd_trigger_checker.chk_decision_rules_on = 1'b0;
       end else if (next == stale_to) begin
-        $asserton;
+        u_dut.u_hbd_trigger_checker.chk_decision_rules_on = 1'b1;
       end
       if (next == reset_at) begin
         rst_n = 1'b0;
@@ -305,6 +304,7 @@ module tb_trigger #(
     check(number < 32'h0000_1000, "frame numbers wrapped");
     $display("latency %0d: %0d pulses, %0d decisions at the deadline", LATENCY, pulses,
              late_decisions);
+    $display("stale decisions from cycle %0d to %0d", stale_from, stale_to);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "trigger unit test failed");
     $finish;
