@@ -1,12 +1,13 @@
 #!/bin/sh
 # Builds and runs the hbd_features unit testbench from the repository root.
 # An argument picks one build (default, small or large), and without one the
-# three builds run in turn.
+# three builds run in turn. SEED picks the stimulus, 1 unless set.
 set -u
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 cd "$root"
 
 BUILDS=${1:-default small large}
+SEED=${SEED:-1}
 
 params() {
   case $1 in
@@ -52,7 +53,7 @@ for name in $BUILDS; do
   fi
 
   # RUN
-  "$build/obj/tb_features" +verilator+seed+1 +verilator+rand+reset+2 \
+  "$build/obj/tb_features" +seed="$SEED" +verilator+seed+1 +verilator+rand+reset+2 \
     +verilator+error+limit+1000 +verilator+quiet > "$build/run.log" 2>&1
   rc=$?
   grep -v -E '^[0-9]+ passed, [0-9]+ failed$' "$build/run.log" | sed "s/^/$name: /"

@@ -417,7 +417,10 @@ module tb_features #(
   endtask
 
   initial begin
-    feat_init(PIXEL_W, TILE_MAX, 1);
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    $display("seed %0d", seed);
+    feat_init(PIXEL_W, TILE_MAX, seed);
     #1 rst_n = 1'b0;
     load_table();
     repeat (4) @(negedge clk);
