@@ -118,27 +118,99 @@ Features
   random inputs), not proved.
 - The FRAC_B clamp at -32 cannot be reached from pixel data and is exercised
   only by made-up moments in the feature unit test.
-- The stimulus of the pixel-path and feature unit tests does not change with
-  the simulator seed, and the six feature mutants are judged at the default
-  build of the feature unit test only.
+- The stimulus of the pixel-path and feature unit tests follows ``+seed``
+  (``SEED`` in their ``run.sh``, 1 when unset), apart from the simulator's
+  random initial state, which stays on ``+verilator+seed+1``. CI runs seed 1
+  only, and the other seeds that were run are listed under Unit tests.
+- The six feature mutants are judged at the default build of the feature unit
+  test only.
 
 Unit tests
 ----------
 
-- The pixel-path unit test asserts reset at eight places in frames of one
-  geometry (T = 64, 3 x 2 tiles) sent without gaps. It never asserts reset
-  between edges e + 1 and e + 2 of a beat transferred at edge e that counts
-  an event (accepted, discarding or stray), because the specification's count
-  edge does not fix whether the unit has passed the event on by then. It
-  drives the unit's reset directly and releases it just after an edge, as the
-  top's synchronizer does, so the synchronizer is tested only at the top
-  level. It also requires the unit's token, release, event and status outputs
-  to be low in every reset cycle, which the specification implies only
-  through the reset values of ``STATUS`` and the counters.
-- The trigger unit test turns off every checker assertion during its
-  stale-decision phase, because Verilator ignores the scope argument of
-  ``$assertoff``, and the env test checks that the checker fires the expected
-  number of times.
+- The pixel-path unit test asserts reset at 14 places in each of two
+  geometries. The first (T = 64, 3 x 2 tiles, last band ending on the frame's
+  last line) is sent without gaps. The second has lines below the grid
+  (T = 128 with 2 x 2 tiles, or T = 64 with 4 x 3 tiles at the small build)
+  and is sent with ``tvalid`` gaps before 20 % of its beats. The beats from
+  the planned one to the reset go without gaps, so each place is met exactly
+  in both, and one place puts the reset in a gap of four idle cycles.
+- Five places in each geometry put the reset between edges e + 1 and e + 2
+  of a beat transferred at edge e that counts an event (an accepted last
+  beat, a short, long or missing line and a stray beat). The event's count
+  edge e + 2 then falls in reset, so the unit may or may not have passed it
+  on. The model takes either outcome for exactly that event, requires every
+  other event to have been passed on at the reset, and counts the outcomes.
+  Each cause is met once just after edge e + 1 and once in mid-cycle. In
+  every run of seeds 1 to 6 the unit had not passed the event on at any of
+  the 10 such resets of a suite, so the other outcome is accepted but has
+  never been seen.
+- The test drives the unit's reset directly and releases it just after an
+  edge, as the top's synchronizer does, so the synchronizer is tested only at
+  the top level. It also requires the unit's token, release, event and
+  status outputs to be low in every reset cycle, which the specification
+  implies only through the reset values of ``STATUS`` and the counters.
+- In its stale-decision phase the trigger unit test clears the checker's
+  ``chk_decision_rules_on``, which turns off the three rules that the stale
+  decisions break on purpose (``a_decision_timed``, ``a_decision_in_time``
+  and ``a_decision_frame``). In a probe copy of the test with the switch left
+  on, they fired 24, 72 and 36 times there at the default build, and no other
+  rule fired. The pin, width, event and late-report rules stay on.
+  Verilator ignores the scope argument of ``$assertoff``, which is why the
+  switch is a variable of the checker. The env test checks that the checker
+  fires the expected number of times.
+- ``dv/unit/trigger/run.sh planted`` applies the deliberate test bug below to
+  a copy of ``hbd_trigger.v`` and checks that rules left on fire in the stale
+  phase, none fires outside it and none of the three switched-off rules
+  fires. It is not part of CI.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - file
+       - old text
+       - new text
+       - result (default build, seed 1)
+     * - ``rtl/hbd_trigger.v``
+       - ``wire trg_own = (dec_frame == trg_frame_q);``
+       - ``wire trg_own = 1'b1;``
+       - the testbench fails, and ``a_pulse_not_long`` (886 times),
+         ``a_pulse_width`` (24), ``a_rise_exact`` (15) and ``a_late_event``
+         (12) fire, every one in the stale phase
+
+- Seeds 2 to 6 were run once each, outside CI, with ``+seed`` on the
+  binaries that ``dv/unit/moments/run.sh`` and ``dv/unit/features/run.sh``
+  had built. Every run passed with no assertion failure. The feature test
+  makes one check per token, so its count does not move with the seed, while
+  its tile kinds, history depths and feature values do. The pixel-path counts
+  are the sums of its four runs (default, large, large with the default suite
+  and small).
+
+  .. list-table::
+     :header-rows: 1
+
+     * - seed
+       - pixel path (``moments``)
+       - features (``features``)
+     * - 1 (CI)
+       - 5,846 passed, 0 failed
+       - 6,948 passed, 0 failed
+     * - 2
+       - 5,842 passed, 0 failed
+       - 6,948 passed, 0 failed
+     * - 3
+       - 5,817 passed, 0 failed
+       - 6,948 passed, 0 failed
+     * - 4
+       - 5,702 passed, 0 failed
+       - 6,948 passed, 0 failed
+     * - 5
+       - 5,746 passed, 0 failed
+       - 6,948 passed, 0 failed
+     * - 6
+       - 5,486 passed, 0 failed
+       - 6,948 passed, 0 failed
+
 - The injector unit test models its neighbours from the unit boundary rules,
   so their cycle timing is approximate.
 - The large build's model-store test runs the short set. It checks the scrub

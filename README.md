@@ -164,7 +164,7 @@ probe or by reasoning, with the document that explains it.
 - OpenSTA drops one fast-corner arc of the XOR, XNOR and half-adder cells, so BC figures are slightly optimistic (physical implementation, Fast-corner arcs).
 - The gate-level Verilator run is two-state and zero-delay and has no bound checkers (physical implementation, Gate level).
 - Coverage counts no continuous assignment, and the middle and large top-level sets are not in it (code coverage, What Verilator measures).
-- The pixel-path unit test's reset places and the trigger unit test's assertion switch leave gaps (verification notes, Unit tests).
+- A reset on an event's count edge has shown only one of its two allowed outcomes in the pixel-path unit test, and the trigger unit test runs its stale-decision phase without the checker's three decision rules (verification notes, Unit tests).
 - The log2 tie rule is checked only in the feature unit test, and the 2^-32 bound is measured, not proved (verification notes, Features).
 - A threshold below -2^(23-F) is stored as -2^23, which ground tools must not produce (specification, Model image).
 - The model bounds the scrubber instead of timing it, so `scrub` would miss an uncounted scrub correction (verification notes, Reference model).
