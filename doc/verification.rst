@@ -134,7 +134,9 @@ Unit tests
   (T = 128 with 2 x 2 tiles, or T = 64 with 4 x 3 tiles at the small build)
   and is sent with ``tvalid`` gaps before 20 % of its beats. The beats from
   the planned one to the reset go without gaps, so each place is met exactly
-  in both, and one place puts the reset in a gap of four idle cycles.
+  in both, and one place puts the reset in a gap of four idle cycles. After
+  every reset a 192 x 132 frame (2 x 2 tiles at T = 64 off the origin) and a
+  random frame up to 128 square must come out exact and unflagged.
 - Five places in each geometry put the reset between edges e + 1 and e + 2
   of a beat transferred at edge e that counts an event (an accepted last
   beat, a short, long or missing line and a stray beat). The event's count
@@ -193,22 +195,22 @@ Unit tests
        - pixel path (``moments``)
        - features (``features``)
      * - 1 (CI)
-       - 5,846 passed, 0 failed
+       - 5,533 passed, 0 failed
        - 6,948 passed, 0 failed
      * - 2
-       - 5,842 passed, 0 failed
+       - 5,616 passed, 0 failed
        - 6,948 passed, 0 failed
      * - 3
-       - 5,817 passed, 0 failed
+       - 5,530 passed, 0 failed
        - 6,948 passed, 0 failed
      * - 4
-       - 5,702 passed, 0 failed
+       - 5,383 passed, 0 failed
        - 6,948 passed, 0 failed
      * - 5
-       - 5,746 passed, 0 failed
+       - 5,464 passed, 0 failed
        - 6,948 passed, 0 failed
      * - 6
-       - 5,486 passed, 0 failed
+       - 5,171 passed, 0 failed
        - 6,948 passed, 0 failed
 
 - The injector unit test models its neighbours from the unit boundary rules,

@@ -872,6 +872,8 @@ module tb_moments;
 
   // After the reset two frames must come out exact and unflagged, because no
   // history reset or clear persistence survives it and no pulse is sent.
+  // They are small (2 x 2 tiles off the origin, then a random frame up to
+  // 128 square) to hold the run time with many reset places.
   // open, line and tokens say where the reset must have met the frame
   // (line -1 for any line). near says that the reset was placed between
   // edges e + 1 and e + 2 of a beat at edge e that counts an event.
@@ -883,8 +885,8 @@ module tb_moments;
     sof_log.delete();
     sof_log_on = 1;
     stim.gap_percent = 20;
-    stim.frame(c, PAT_RANDOM);
-    stim.frame(stim.random_cfg(192), PAT_SPOTS);
+    stim.frame(stim.make_cfg(192, 132, 6, 32, 4, 2, 2, c.ped, c.sat, c.thr), PAT_RANDOM);
+    stim.frame(stim.random_cfg(128), PAT_SPOTS);
     run_queue();
     sof_log_on = 0;
     stim.gap_percent = gap;
