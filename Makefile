@@ -29,19 +29,25 @@ TESTS      := $(UNIT_TESTS) $(TOP_TESTS)
 
 # CI
 # Every part runs to its end and leaves a log in build/logs, then one summary
-# gives the verdicts and the closing "N passed, M failed" line. Coverage and
-# mutants run their own job pools, so they get a share of the cores here and
-# start first because they take longest.
-CI_PARTS := coverage mutants top_large top_default top_middle top_small \
+# gives the verdicts and the closing "N passed, M failed" line. The default
+# and small top-level sets run with coverage on, and the coverage report
+# merges their data with the unit runs of coverage_units once all three are
+# done, so no top-level model is built twice. The top-level builds are the
+# longest chain, so they start first. Coverage and mutants run their own job
+# pools, so they get a share of the cores here.
+CI_PARTS := top_default top_small coverage mutants top_large top_middle \
   $(filter-out top_%,$(TESTS)) $(addprefix lint-,$(BUILDS)) elab formal
 
 ci:
 	@mkdir -p $(BUILD_DIR)/logs
-	@$(MAKE) --no-print-directory -k $(addprefix run-,$(CI_PARTS)) \
+	@$(MAKE) --no-print-directory -k $(addprefix run-,coverage_units $(CI_PARTS)) \
 	  COVERAGE_JOBS=$${COVERAGE_JOBS:-3} MUTANT_JOBS=$${MUTANT_JOBS:-3} TB_JOBS=$${TB_JOBS:-4} \
 	  FORMAL_JOBS=$${FORMAL_JOBS:-2} || true
 	@bash dv/summary.sh $(BUILD_DIR)/logs $(CI_PARTS) | tee $(BUILD_DIR)/logs/summary.txt; \
 	  exit $${PIPESTATUS[0]}
+
+run-top_default run-top_small: export TB_COVERAGE := 1
+run-coverage: run-coverage_units run-top_default run-top_small
 
 run-%:
 	@mkdir -p $(BUILD_DIR)/logs

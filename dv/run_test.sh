@@ -6,7 +6,8 @@ case $name in
   top_*) script=dv/tb/run.sh; args=${name#top_} ;;
   trigger_env) script=dv/unit/trigger/run_env.sh; args= ;;
   formal) script=formal/run.sh; args= ;;
-  coverage) script=dv/coverage/run.sh; args= ;;
+  coverage) script=dv/coverage/run.sh; args=report ;;
+  coverage_units) script=dv/coverage/run.sh; args=units ;;
   mutants) script=dv/mutants/run.sh; args= ;;
   model) script=dv/model/test/run.sh; args= ;;
   stimulus) script=dv/py/run.sh; args= ;;

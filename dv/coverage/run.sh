@@ -1,16 +1,69 @@
 #!/bin/bash
+# Usage: dv/coverage/run.sh [units | report]   (no argument runs both, with the top-level sets between)
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 
+phase=${1:-all}
 out=build/coverage
 jobs=${COVERAGE_JOBS:-$(nproc)}
 coverage="--coverage-line --coverage-user"
-started=$(date +%s)
+tops="default small"
 
+# TOP-LEVEL DATA
+# The default and small sets are the runs of dv/tb/run.sh under TB_COVERAGE=1.
+# A test's data is merged only when it is newer than the unit phase's start,
+# so data left from an earlier tree never counts and its run fails instead.
+import_top() {
+  local top=$1 tb=build/tb/$1 test name rc
+  ln -sfn "$root/$tb/obj_coverage" "$out/obj/top_$top"
+  cat "$tb/obj_coverage/build.rc" > "$out/status/top_$top.build" 2>/dev/null ||
+    echo missing > "$out/status/top_$top.build"
+  for test in $(bash dv/tb/run.sh "$top" --list); do
+    name=top_${top}_$test
+    echo "$name top_$top top_$top:$test" >> "$out/runs.txt"
+    rc=missing
+    [ -f "$tb/$test/status" ] && read -r rc _ < "$tb/$test/status"
+    echo "$rc" > "$out/status/$name.run"
+    rm -f "$out/logs/$name.log" "$out/data/$name.dat"
+    [ -f "$tb/$test/sim.log" ] && cp "$tb/$test/sim.log" "$out/logs/$name.log"
+    if [ "$tb/$test/coverage.dat" -nt "$out/started" ]; then
+      ln -s "$root/$tb/$test/coverage.dat" "$out/data/$name.dat"
+    fi
+  done
+}
+
+report() {
+  if [ ! -f "$out/started" ]; then
+    echo "no unit coverage runs in $out"
+    echo "0 passed, 1 failed"
+    return 1
+  fi
+  sed -i '/^top_/d' "$out/runs.txt"
+  for top in $tops; do
+    import_top "$top"
+  done
+  python3 dv/coverage/report.py "$out" dv/coverage/exclusions.txt
+}
+
+case $phase in
+  report)
+    report
+    exit
+    ;;
+  all | units) ;;
+  *)
+    echo "unknown phase $phase"
+    echo "0 passed, 1 failed"
+    exit 1
+    ;;
+esac
+
+started=$(date +%s)
 rm -rf "$out"
-mkdir -p "$out/obj" "$out/logs" "$out/data" "$out/status" "$out/inputs" "$out/runs"
+mkdir -p "$out/obj" "$out/logs" "$out/data" "$out/status" "$out/inputs"
 : > "$out/runs.txt"
+: > "$out/started"
 
 # JOB POOL
 slot() {
@@ -65,12 +118,6 @@ generate() {
     generate "store_$1" python3 dv/unit/model_store/make_images.py --trees "$2" --depth "$3" \
       --out "$out/inputs/store_$1" &
   done
-  # The 4096 x 4096 case serves only the full4k test, which is not in the CI set.
-  for top in default small; do
-    # shellcheck disable=SC2046
-    generate "top_$top" python3 dv/tb/tb_cases.py "$out/inputs/top_$top/cases" \
-      $(ls dv/tests/cases/top_"$top"_*.json | grep -v '_4k\.json$') &
-  done
   wait
 ) &
 
@@ -105,17 +152,6 @@ build features $unit -j 4 -Idv/model \
   dv/bind/hbd_history_checker.sv dv/bind/hbd_features_checker.sv \
   $tests/features/tb_features.sv $tests/features/features_tb.c \
   dv/model/hbd_ref_features.c dv/model/hbd_ref_moments.c
-
-binds=$(ls dv/bind/*.sv)
-for top in default small; do
-  # shellcheck disable=SC2086
-  build "top_$top" --timing --assert -j "$jobs" -Wno-fatal --timescale 1ps/1ps \
-    --x-initial unique --x-assign unique --top-module tb_top \
-    -f "rtl/build_$top.f" -y rtl \
-    -f dv/tb/tb.f $binds \
-    -CFLAGS "-O2 -std=c++20 -I$root/dv/model -I$root/sw -I$root/dv/tb" \
-    -LDFLAGS -lquadmath
-done
 
 for lane in 4:64:4 16:256:6 4:512:8 16:64:5 8:128:7; do
   set -- ${lane//:/ }
@@ -231,18 +267,7 @@ wait
 built=$(date +%s)
 
 # RUNS
-# Every run keeps the seed and plusargs of its test script. The top-level
-# tests go first because they are the longest.
-for top in default small; do
-  for test in $(bash dv/tb/run.sh "$top" --list); do
-    seed=$(($(printf '%s' "$top/$test" | cksum | cut -d' ' -f1) % 100000 + 1))
-    mkdir -p "$out/runs/top_${top}_$test"
-    run "top_${top}_$test" "top_$top" "top_$top:$test" +test="$test" \
-      +cases="$out/inputs/top_$top/cases" +out="$out/runs/top_${top}_$test" +seed=$seed \
-      +verilator+seed+$seed +verilator+rand+reset+2 +verilator+error+limit+1000
-  done
-done
-
+# Every run keeps the seed and plusargs of its test script.
 plain="+verilator+seed+1 +verilator+rand+reset+2 +verilator+error+limit+1000 +verilator+quiet"
 score="+verilator+seed+1 +verilator+rand+reset+2 +verilator+error+limit+100"
 wrapped="+verilator+rand+reset+2 +verilator+seed+7"
@@ -276,7 +301,11 @@ wrapped="+verilator+rand+reset+2 +verilator+seed+7"
 }
 wait
 finished=$(date +%s)
+echo "unit builds $((built - started)) s, runs $((finished - built)) s"
+[ "$phase" = units ] && exit 0
 
-# REPORT
-echo "builds $((built - started)) s, runs $((finished - built)) s"
-python3 dv/coverage/report.py "$out" dv/coverage/exclusions.txt
+# TOP-LEVEL RUNS
+for top in $tops; do
+  TB_COVERAGE=1 TB_JOBS=${TB_JOBS:-$jobs} bash dv/tb/run.sh "$top" > "$out/logs/tb_$top.log" 2>&1
+done
+report

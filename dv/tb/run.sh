@@ -35,6 +35,17 @@ flist=rtl/build_$build.f
 out=build/tb/$build
 obj=$out/obj
 mkdir -p "$out"
+
+# COVERAGE
+# TB_COVERAGE=1 builds the model with line and cover-point coverage in a
+# folder of its own, and every test writes its data beside its log for
+# dv/coverage/run.sh, so CI builds and runs the default and small sets once.
+coverage_build=()
+if [ "${TB_COVERAGE:-0}" = 1 ]; then
+  obj=$out/obj_coverage
+  coverage_build=(--coverage-line --coverage-user dv/coverage/tb_off.vlt
+    dv/coverage/exit_hook.cpp -LDFLAGS -Wl,--wrap=exit)
+fi
 if [ ! -f "$flist" ]; then
   echo "no file list $flist"
   echo "0 passed, 1 failed"
@@ -80,19 +91,23 @@ fi
 
 # BUILD
 binds=$(ls dv/bind/*.sv)
+mkdir -p "$obj"
+rm -f "$obj/build.rc"
 verilator --binary --timing --assert -j "${TB_JOBS:-0}" -Wno-fatal --timescale 1ps/1ps \
   --x-initial unique --x-assign unique \
-  --top-module tb_top --Mdir "$obj" -o Vtb_top \
+  --top-module tb_top --Mdir "$obj" -o Vtb_top "${coverage_build[@]}" \
   -f "$flist" -f dv/tb/tb.f $binds \
   -CFLAGS "-O2 -std=c++20 -I$root/dv/model -I$root/sw -I$root/dv/tb" \
   -LDFLAGS -lquadmath \
   > "$out/build.log" 2>&1 || {
+  echo 1 > "$obj/build.rc"
   grep -E '%Error' "$out/build.log" | head -40
   echo "testbench build failed, see $out/build.log"
   [ -n "$generator" ] && wait "$generator"
   echo "0 passed, 1 failed"
   exit 1
 }
+echo 0 > "$obj/build.rc"
 [ -n "$generator" ] && wait "$generator"
 if [ "$(cat "$out/cases.rc" 2>/dev/null)" != 0 ]; then
   cat "$out/cases.log"
@@ -104,14 +119,15 @@ fi
 # Each test is a separate simulation from its own random initial state. They
 # run side by side and report in order.
 run_one() {
-  local t=$1 dir=$out/$1 seed start rc
+  local t=$1 dir=$out/$1 seed start rc coverage_data=()
   rm -rf "$dir"
   mkdir -p "$dir"
+  [ ${#coverage_build[@]} -gt 0 ] && coverage_data=(+verilator+coverage+file+"$dir/coverage.dat")
   seed=$(( $(printf '%s' "$build/$t" | cksum | cut -d' ' -f1) % 100000 + 1 ))
   start=$(date +%s)
   timeout 3600 "$obj/Vtb_top" +test="$t" +cases="$out/cases" +out="$dir" +seed=$seed \
     +verilator+seed+$seed +verilator+rand+reset+2 +verilator+error+limit+1000 \
-    > "$dir/sim.log" 2>&1
+    "${coverage_data[@]}" > "$dir/sim.log" 2>&1
   rc=$?
   if [ -f "$dir/onnx_jobs.txt" ]; then
     python3 dv/tb/tb_onnx.py "$dir" > "$dir/onnx.log" 2>&1
