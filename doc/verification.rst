@@ -331,3 +331,156 @@ signals a process number. A process that the test moves to a group of its
 own is not stopped and runs to its end. The simulations of ``dv/tb/run.sh``
 run under their own timeout(1) and are such processes, and no row uses that
 script now.
+
+CI run time
+-----------
+
+``make ci`` starts its parts under one ``make -j`` with the number of cores
+(``.ci/run``), and each part keeps its own pool: ``TB_JOBS=4`` compile jobs
+and tests for each top-level set, ``COVERAGE_JOBS=3``, ``MUTANT_JOBS=3`` and
+``FORMAL_JOBS=2``. Verilator groups the C++ of a build into as many files as
+its ``-j`` value, so a top-level build compiles at most ``TB_JOBS`` files at
+once and its largest file sets the build's wall time.
+
+The default and small top-level sets run once, on a model built with
+coverage (``TB_COVERAGE=1``, see the code coverage notes), and that model
+leaves the testbench's own code uninstrumented. The unit half of the coverage
+flow runs beside them as ``coverage_units``, and the coverage report follows
+both sets. The chain that bounds the run is therefore the default set's
+coverage build, its 71 tests and the report. The four top-level parts start
+first, together with the unit coverage, the mutants and the first unit tests.
+
+Before this arrangement, the last full run took 2,857 s on the loaded machine
+with 208 minutes of user CPU, and 36 minutes in CI on a clean clone. Six top-level models were built at once (four
+for ``make test`` at ``-j 4`` and two for coverage at ``-j 3``), and the
+default and small sets were simulated twice. Its parts, from their logs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - start
+     - wall time
+   * - ``coverage``
+     - 0 s
+     - 2,852 s: builds 2,256 s (the default and small top-level builds
+       2,125 s and 1,937 s), runs 585 s
+   * - ``top_default``
+     - 0 s
+     - 2,078 s, of which the build 1,716 s
+   * - ``mutants``
+     - 0 s
+     - 1,863 s
+   * - ``top_middle``
+     - 0 s
+     - 1,771 s, of which the build 1,726 s
+   * - ``top_small``
+     - 0 s
+     - 1,613 s, of which the build 1,358 s
+   * - ``top_large``
+     - 0 s
+     - 1,296 s, of which the build 1,172 s
+   * - ``wrappers``, ``mul_wide``
+     - 0 s
+     - 452 s, 261 s
+   * - other unit tests, lint, ``elab``, ``formal``
+     - 305 s to 2,122 s
+     - 8 s to 319 s each
+
+The simulations of that run took 873 s of CPU for the default set and 349 s
+for the small set, and 1,149 s and 423 s again under coverage (Verilator's
+own figures, summed over the 71 tests of each set).
+
+We measured the parts that changed one at a time with ``TB_JOBS=2``, on the
+shared machine at a load average of 12 to 25, so the wall times are long and
+the CPU times are the figures to compare. CPU is user plus system time of the
+whole script, and simulation CPU is Verilator's own figure summed over the
+71 tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - wall time
+     - CPU
+   * - small top-level build without coverage, as ``make test`` builds it
+     - 385 s
+     - 512 s (C++ compile 498 s)
+   * - ``TB_COVERAGE=1 dv/tb/run.sh small``, testbench instrumented
+     - 2,705 s
+     - 1,480 s (simulation 381 s)
+   * - ``TB_COVERAGE=1 dv/tb/run.sh small``, testbench not instrumented
+     - 1,586 s
+     - 1,317 s (C++ compile 841 s, simulation 440 s)
+   * - ``TB_COVERAGE=1 dv/tb/run.sh default``, testbench not instrumented
+     - 1,407 s, of which 579 s for the last two compiles of the build
+     - 1,376 s (simulation 1,021 s), and 437 s of compiles kept from the
+       first attempt
+   * - ``dv/coverage/run.sh report`` on both sets and the unit runs
+     - 8 s
+     - 8 s
+
+Both small runs passed 71 of 71 tests with the same check counts. Under
+coverage the small set's simulations take about 1.45 times the CPU of the
+plain model with the testbench instrumented (``main``, ``accuracy`` and
+``stress`` run back to back: 9.5 s against 14.2 s, 31.0 s against 45.6 s,
+26.3 s against 36.0 s), and 1.3 to 1.5 times with it left out (13.0 s
+against 16.7 s, 36.6 s against 50.4 s, 34.0 s against 50.4 s, at a higher
+load). The simulation gain of leaving the testbench out is therefore within
+the noise of the shared machine, and the simulation sums of the two small
+runs differ for the same reason. The build gain is clear: the C++ compile
+took about 1,060 s with the testbench instrumented (the script's CPU less
+its simulations and about 40 s of Python) against 841 s without.
+
+The first attempt at the default set was stopped when the kernel's
+out-of-memory killer ended its largest compile (1.5 GB resident) while
+layouts held most of the machine's memory. The second attempt reused the
+objects that the first had finished, so the default build has no single wall
+time. Its compiles took 760 s of CPU over the two attempts, the largest
+(the group holding the root module and most test classes) 319 s. The default
+set passed 71 of 71 tests. The report step merged the unit runs of the last
+full run (same RTL, checkers and unit testbenches) with both sets and closed
+with ``223 passed, 0 failed``, with the same line, branch and cover-point
+figures as that run (3,520 of 3,520 lines, 2,074 of 2,075 branches, every
+cover point hit as often as before). Before both sets had data, it failed
+every run of the missing set, as it should.
+
+Coverage costs most in the build. Every coverage point is registered by one
+function in one file (``_configure_coverage``, 9,398 calls at the small
+build), which is compiled at ``-O2`` with the rest and took 247 s of the
+small build's 328 s of cold (``__Slow``) code, against 26 s for all cold code
+without coverage. Grouping cannot split that file, so it bounds the coverage
+build at any ``TB_JOBS``.
+
+We have not run ``make ci`` as a whole since this change, so its wall time
+is an estimate. Sharing the two sets removes the plain default and small
+builds (512 s of CPU measured at the small build, about 650 s expected at the
+default build from the old run's build times), their plain simulations
+(1,222 s) and the instrumentation of the testbench (about 220 s of compile at
+the small build), which is 45 to 50 of the 208 CPU minutes. The rest is
+bounded by about 20 minutes on 8 cores. The default chain alone needs about
+12 minutes on four free cores (verilation, a build bounded by its largest
+compile of about 320 s, then 1,021 s of simulation on four jobs and the
+report). The mutants are now the longest part that starts at once with few
+jobs (1,863 s on three jobs in the old run, at a load average of about 20).
+We therefore expect ``make ci`` to take 25 to 30 minutes on 8 free cores,
+with the mutants most likely the last part to finish, and longer on the
+shared machine in proportion to its load.
+
+The four top-level parts still compile side by side at four jobs each. At
+``TB_JOBS=2`` the largest compile held 1.5 GB, so a machine whose memory is
+mostly taken, as ours is by layouts, can lose a compile to the kernel's
+out-of-memory killer, which fails that part. The old flow ran six such
+builds at once.
+
+Two more cuts were found and are not applied:
+
+- The cold code of a coverage build (``OPT_SLOW``) can be compiled at
+  ``-O0``, because it holds only construction, coverage registration, time-0
+  settling and final code. Its effect on the coverage build has not been
+  measured yet, so the change is left for a later run.
+- The unit tests of ``make test`` and the unit half of the coverage flow
+  build the same testbenches twice, once plain and once with coverage. They
+  could share one coverage build as the top-level sets do, but the unit
+  coverage builds differ from the test scripts in ``-j``, output splitting
+  and ``-O`` level, so the scripts would have to be merged first.

@@ -79,10 +79,11 @@ TREES / LANES, so the large build's L is above it.
 
 ## Build and test
 
-The test command is `make ci`. `.ci/run` calls it after it installs the
-Python packages of `dv/requirements.txt` (NumPy, onnx and onnxruntime) and
-ccache. Verilator 5.052, slang, Yosys with read_slang and SymbiYosys must be
-on PATH, and a missing one fails the run. `make ci` runs every part below to
+The test command is `make ci`. `.ci/run` calls it after it installs ccache
+and the Python packages of `dv/requirements.txt` (NumPy, onnx and
+onnxruntime), the latter into a virtual environment in `build/venv`.
+Verilator 5.052, slang, Yosys with read_slang and SymbiYosys must be on
+PATH, and a missing one fails the run. `make ci` runs every part below to
 its end and closes with one `N passed, M failed` line:
 
 - `make lint`: Verilator `-Wall` and slang on the four builds;
@@ -92,7 +93,9 @@ its end and closes with one `N passed, M failed` line:
   and the top-level CI sets of the four builds (`dv/tb/run.sh BUILD`);
 - `make formal`: every SymbiYosys task in `formal/`;
 - `make coverage`: line and branch coverage of the unit and top-level CI
-  tests, failing below 90 % or on a cover point that is not hit;
+  tests, failing below 90 % or on a cover point that is not hit (in
+  `make ci` the default and small top-level sets run once, with coverage
+  on, and the report merges their data);
 - `make mutants`: the 30 deliberate test bugs of `dv/mutants/mutants.tsv`,
   each applied to a copy and run against its test.
 
@@ -126,7 +129,7 @@ development machine.
 | scrub pass time | 2 x W x SCRUB_INT cycles at intervals 1, 2 and 8 | one word every SCRUB_INT cycles | `make test` (model_store) |
 | code coverage | 100.0 % of 3,520 lines and 99.95 % of 2,075 branches (1 not reached), 13 exclusions with reasons, every cover point hit | 90 % of lines and of branches | `make coverage` |
 | mutation campaign | 29 of 30 killed, 1 proved equivalent (m14), none survived or waived | a survivor gets a test or a proof, at most two waived | `make mutants` |
-| `make ci` wall time | 48 minutes (2,857 s) on a clean clone with an empty HOME, on a machine shared with an accuracy run, a gate-level run and layouts (load average about 20); 8,300,078 checks passed, 71 top-level tests each at the default and small builds, 5 middle, 6 large, 32 formal tasks | about 30 minutes | `.ci/run` |
+| `make ci` wall time | 48 minutes (2,857 s) before the default and small top-level sets were shared with coverage, on a clean clone with an empty HOME, on a machine shared with an accuracy run, a gate-level run and layouts (load average about 20); 8,300,078 checks passed, 71 top-level tests each at the default and small builds, 5 middle, 6 large, 32 formal tasks | about 30 minutes | `.ci/run` |
 
 ## Layout
 
@@ -175,7 +178,9 @@ probe or by reasoning, with the document that explains it.
 - A reset of the block alone with read bursts outstanding stalls a slave that was not reset with it (verification notes, Errors and resets).
 - The injector's 24-frame bound and the lane and feature FIFO bounds are asserted in simulation, not proved (verification notes, Formal proofs).
 - The trigger's pulse witness and the model store's RETIRING wait are searched at reduced sizes (verification notes, Formal proofs).
-- `make ci` took 48 minutes on the loaded machine against about 30, and the top-level runs are about 1.5 times slower than on the earlier C++ testbench (verification notes, Top-level testbench).
+- `make ci` took 48 minutes on the loaded machine against about 30 before its top-level sets were shared with coverage, and the shared flow, expected at 25 to 30 minutes on 8 free cores, has not run as a whole (verification notes, CI run time).
+- The top-level runs are about 1.5 times slower than on the earlier C++ testbench (verification notes, Top-level testbench).
+- The four top-level builds of `make ci` compile side by side, so on a machine short of memory the kernel can kill a compile, which fails its part (verification notes, CI run time).
 - The top-level env relies on Verilator's order of processes within one edge (verification notes, Top-level testbench).
 - Mutant m14 is proved equivalent with SymbiYosys, not with eqy or mcy (verification notes, Mutation).
 - Limits found by reading the design: scrub read rate, maintenance starved by long injections, `ECC_INJ` timing, unspecified ring changes (microarchitecture, Known limits).
