@@ -60,7 +60,7 @@ calls that take buffers. The scoreboard decides pass or fail, and every test
 ends with ``<test>: N passed, M failed``. A cycle watchdog fails a test that
 runs past its budget.
 
-The tests are tasks of nine classes in ``dv/tb/tests`` (package
+The tests are tasks of ten classes in ``dv/tb/tests`` (package
 ``hbd_tb_tests_pkg``), selected by ``+test``. Random draws come from one
 SplitMix64 generator seeded by ``+seed``, and ``dv/tb/run.sh`` derives the
 seed from the build and the test name. The cases (frames, ensembles, images
@@ -242,13 +242,64 @@ full ring and across the wrap. A failing response that frees a ring slot
 while the next record of the same band is made is not tested, because the
 making edge of a tile record is not seen at the ports. Reset is asserted
 during a failing load, an injection with a pending read error, a held failing
-write response, an open frame in a tvalid gap and a planted fault in a READY
-bank, and never inside an APB access, whose outcome the specification leaves
-open near reset.
+write response, an open frame in a tvalid gap, a planted fault in a READY
+bank and inside APB accesses.
 
-The testbench changes ``rst_n`` just after a clock edge, so a release within
-the synchronizer's recovery time before an edge (specification, Reset) is
-not tested. ``reset_release`` and ``reset_edges`` check the edges from r on.
+``reset_apb`` lets ``rst_n`` fall at a random point of the setup or the
+access phase of a read or a write of ``CTRL``, ``IRQ_STATUS``, ``RING_BASE``
+or ``RING_SIZE``. It runs 48 trials, six of them in mid-frame with a model
+live. The trial's master is reset with the block and drops the access, holds
+the access through the reset, or drops it and starts it again to complete
+between edges r and r + 4. The access is driven on the pins by the test, 1
+ps after the env's idle drive. A trial passes when:
+
+- a write that never completes is not made;
+- a write that completes before edge r + 3, whose outcome the specification
+  leaves open (specification, Reset), is either made whole or not made. The
+  test counts both, and it takes "not specified" to exclude a partial write;
+- an access that completes from r + 3 on behaves as usual;
+- after the release every register reads its reset value, ``irq_o``,
+  ``trigger_o``, ``m_axi_awvalid`` and ``m_axi_wvalid`` are low,
+  ``s_axis_tready`` is high, ``pready`` is high in every access phase and
+  ``PSLVERR`` follows the model, also for an unlisted offset and a write to
+  ``ID``;
+- two frames after the trials are scored and recorded as the model says.
+
+At the small build the registers showed none of the 12 writes that
+completed before r + 3 (some, such as a W1C right after reset, change
+nothing either way). ``pready`` was high in all 16 access
+phases that a master held through a reset. The block has no wait states, so
+an access phase with ``pready`` low never occurs and is not tested. The
+specification does not say what ``pready`` is during reset.
+
+The env can move the fall and the rise of ``rst_n`` to a given number of
+picoseconds ahead of the edge at which they act (``reset_offsets``). The
+specification gives no recovery time for the synchronizer, so
+``reset_late_release`` takes the window from the layout constraints, which
+time ``rst_n`` as an input that arrives 30 % of the period after an edge. A
+rise at least 1,945 ps ahead of an edge is therefore outside the window and
+makes that edge r. A rise closer to the edge may be inside it, and the
+Reset section then lets that edge or the next one be r. The test releases
+at 15 offsets from 0 ps (on the edge) to 2,777 ps. Twelve beats driven from
+the nominal edge r tell the two cases apart, because only the beats from
+edge r + 2 count as stray. Outside the window the count must be exact, a
+tuser beat at r + 2 must start a frame and an APB read must complete at
+r + 3. The fall comes 1 ps to 2,775 ps ahead of an edge, in mid-frame, during
+a trigger pulse of 255 cycles and with a decision and records in flight,
+and ``irq_o``, ``trigger_o``, ``s_axis_tready``, ``m_axi_awvalid`` and
+``m_axi_wvalid`` are checked 1 ps after it.
+
+These are still not tested:
+
+- the next-edge case of the recovery rule. The RTL simulation has no
+  recovery time, so every rise, the one on the edge included, made that
+  edge r. A gate-level run with timing would be needed;
+- a pulse of ``rst_n`` so short that no edge samples it low, because the env
+  asserts reset for whole edges;
+- the read master's outputs during reset, because the env has no handle on
+  the AXI read port.
+
+``reset_release`` and ``reset_edges`` check the edges from r on.
 
 A reset of the block alone while read bursts are outstanding leaves the read
 master with no record of them, so ``m_axi_rready`` stays low for their beats,

@@ -189,9 +189,10 @@ class hbd_trigger_monitor;
     trig_prev = trig;
   endfunction
 
-  // Pulses the reset cancels are no longer expected
+  // Pulses the reset cancels are no longer expected. A pulse already
+  // sampled high was seen and stays expected, although the reset cuts it short.
   function void reset();
-    expected -= windows.size();
+    foreach (windows[i]) if (windows[i].set + 1 > edge_n) expected--;
     windows.delete();
     trig_prev = 1'b0;
     trig_stray = 1'b0;

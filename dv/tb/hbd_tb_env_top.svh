@@ -16,6 +16,10 @@ class hbd_env;
   bit apb_early;  // the next release lets an access complete at edge r + 3
   longint unsigned released_at;  // edge r of the last release
   bit in_reset = 1'b1;
+  int fall_ps;  // rst_n falls this many ps ahead of the edge, 0 for 1 ps after the edge before
+  int rise_ps;  // the same for the rise
+  longint unsigned rst_drive_time;
+  longint unsigned period_ps;
 
   function new(virtual hbd_apb_if apb_vif, virtual hbd_axis_if axis_vif,
                virtual hbd_axi_wr_if wr_vif, virtual hbd_pins_if pins_vif);
@@ -88,7 +92,7 @@ class hbd_env;
         in_reset = 1'b1;
       end
       rst_left--;
-      pins.rst_n = 1'b0;
+      drive_rst(1'b0);
       if (rst_left == 0) begin
         hold_until = n + 1 + RESET_IGNORE;
         stream.stream_from = stream_early ? n + 1 : hold_until;
@@ -97,13 +101,30 @@ class hbd_env;
         apb_early = 1'b0;
       end
     end else begin
-      pins.rst_n = 1'b1;
+      drive_rst(1'b1);
       if (in_reset) begin
         released_at = n + 1;
         hbd_ref_release(ref_model, released_at);
       end
       in_reset = 1'b0;
     end
+  endfunction
+
+  // Called 1 ps after every edge. With an offset the change moves from now to
+  // that many ps ahead of the next edge, so it still acts at that edge.
+  function void drive_rst(bit level);
+    longint unsigned t = $time;
+    int offset = level ? rise_ps : fall_ps;
+    if (rst_drive_time != 0) period_ps = t - rst_drive_time;
+    rst_drive_time = t;
+    if (pins.rst_n === level) return;
+    if (offset <= 0 || longint'(period_ps) <= longint'(offset) + 1) begin
+      pins.rst_n = level;
+      return;
+    end
+    fork
+      #(period_ps - 1 - longint'(offset)) pins.rst_n = level;
+    join_none
   endfunction
 
   // DRIVE FOR THE NEXT CYCLE
@@ -363,6 +384,35 @@ endtask
 // Edge r of the last release
 function automatic longint unsigned release_edge();
   return env.released_at;
+endfunction
+
+// Later resets move the fall and the rise of rst_n to the given number of ps
+// ahead of the edge they act at (0 for 1 ps after the edge before). Edge r
+// is still taken as the first edge after the rise.
+function automatic void reset_offsets(int fall_ps, int rise_ps);
+  env.fall_ps = fall_ps;
+  env.rise_ps = rise_ps;
+endfunction
+
+function automatic longint unsigned clock_period();
+  return env.period_ps;
+endfunction
+
+// Ports that a test drives or samples between edges
+function automatic virtual hbd_apb_if apb_port();
+  return env.apb.vif;
+endfunction
+
+function automatic virtual hbd_pins_if pins_port();
+  return env.pins;
+endfunction
+
+function automatic virtual hbd_axis_if axis_port();
+  return env.stream.vif;
+endfunction
+
+function automatic virtual hbd_axi_wr_if axi_wr_port();
+  return env.records.vif;
 endfunction
 
 // MEMORY AND BUS

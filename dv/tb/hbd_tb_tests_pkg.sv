@@ -8,6 +8,7 @@ package hbd_tb_tests_pkg;
 `include "tests/hbd_tests_errors.svh"
 `include "tests/hbd_tests_ports.svh"
 `include "tests/hbd_tests_records.svh"
+`include "tests/hbd_tests_resets.svh"
 `include "tests/hbd_tests_review.svh"
 `include "tests/hbd_tests_rules.svh"
 `include "tests/hbd_tests_rules2.svh"
@@ -19,6 +20,7 @@ package hbd_tb_tests_pkg;
   hbd_tests_errors tests_errors;
   hbd_tests_ports tests_ports;
   hbd_tests_records tests_records;
+  hbd_tests_resets tests_resets;
   hbd_tests_review tests_review;
   hbd_tests_rules tests_rules;
   hbd_tests_rules2 tests_rules2;
@@ -31,6 +33,7 @@ package hbd_tb_tests_pkg;
     tests_errors = new;
     tests_ports = new;
     tests_records = new;
+    tests_resets = new;
     tests_review = new;
     tests_rules = new;
     tests_rules2 = new;
@@ -46,6 +49,7 @@ package hbd_tb_tests_pkg;
     if (b == 0) b = tests_errors.budget(name);
     if (b == 0) b = tests_ports.budget(name);
     if (b == 0) b = tests_records.budget(name);
+    if (b == 0) b = tests_resets.budget(name);
     if (b == 0) b = tests_review.budget(name);
     if (b == 0) b = tests_rules.budget(name);
     if (b == 0) b = tests_rules2.budget(name);
@@ -60,6 +64,7 @@ package hbd_tb_tests_pkg;
     else if (tests_errors.budget(name) != 0) tests_errors.run(name);
     else if (tests_ports.budget(name) != 0) tests_ports.run(name);
     else if (tests_records.budget(name) != 0) tests_records.run(name);
+    else if (tests_resets.budget(name) != 0) tests_resets.run(name);
     else if (tests_review.budget(name) != 0) tests_review.run(name);
     else if (tests_rules.budget(name) != 0) tests_rules.run(name);
     else if (tests_rules2.budget(name) != 0) tests_rules2.run(name);

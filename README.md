@@ -171,7 +171,7 @@ probe or by reasoning, with the document that explains it.
 - Reads within one edge of an update and STATUS during injection are not compared with the model (verification notes, Reference model).
 - Ten rules of the specification are still checked by no top-level test (verification notes, Top-level rules).
 - Several tests rely on a timing measured at the ports repeating on a second run (verification notes, Timing that tests measure on a repeat).
-- Reset inside an APB access and a release just before an edge are not tested (verification notes, Errors and resets).
+- The next-edge case of a reset release inside the synchronizer's recovery time, a reset pulse between edges and an APB access phase with pready low are not tested (verification notes, Errors and resets).
 - A reset of the block alone with read bursts outstanding stalls a slave that was not reset with it (verification notes, Errors and resets).
 - The injector's 24-frame bound and the lane and feature FIFO bounds are asserted in simulation, not proved (verification notes, Formal proofs).
 - The trigger's pulse witness and the model store's RETIRING wait are searched at reduced sizes (verification notes, Formal proofs).
