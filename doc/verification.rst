@@ -267,10 +267,12 @@ ps after the env's idle drive. A trial passes when:
 
 At the small build the registers showed none of the 12 writes that
 completed before r + 3 (some, such as a W1C right after reset, change
-nothing either way). ``pready`` was high in all 16 access
-phases that a master held through a reset. The block has no wait states, so
-an access phase with ``pready`` low never occurs and is not tested. The
-specification does not say what ``pready`` is during reset.
+nothing either way). At the default build one of 12 was made, a
+``RING_BASE`` write at edge r + 2. ``pready`` was high in all 16 (small)
+and 13 (default) access phases that a master held through a reset. The
+block has no wait states, so an access phase with ``pready`` low never
+occurs and is not tested. The specification does not say what ``pready`` is
+during reset.
 
 The env can move the fall and the rise of ``rst_n`` to a given number of
 picoseconds ahead of the edge at which they act (``reset_offsets``). The
@@ -298,6 +300,11 @@ These are still not tested:
   asserts reset for whole edges;
 - the read master's outputs during reset, because the env has no handle on
   the AXI read port.
+
+``reset_with`` sets its early beat and APB flags only after the first edge
+in reset. After a reset of one edge its release beats therefore start at
+edge r + 4 and its first access completes at r + 5, and the flags act at the
+next reset instead. The tests that use them reset for two edges or more.
 
 ``reset_release`` and ``reset_edges`` check the edges from r on.
 

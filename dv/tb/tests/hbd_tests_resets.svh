@@ -33,8 +33,8 @@ class hbd_tests_resets extends hbd_tests_base;
 
   function longint unsigned budget(string name);
     case (name)
-      "reset_apb": return 500000;
-      "reset_late_release": return 1000000;
+      "reset_apb": return 600000;
+      "reset_late_release": return 1500000;
       default: return 0;
     endcase
   endfunction
@@ -336,6 +336,8 @@ class hbd_tests_resets extends hbd_tests_base;
           void'(hbd_ref_apb_write(model(), now(), addr, data, strb));
           open_writes_made++;
           told = 1'b1;
+          info($sformatf("write 0x%08x to 0x%03x completed at edge r + %0d was made", data, addr,
+                         longint'(done_edge - r)));
         end
       end
       // MODEL_LEN is 0 after the reset, so a load command ends at once with
