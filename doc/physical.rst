@@ -558,6 +558,26 @@ table, and a unit whose RTL changed later is reported at that state.
      - 9.8
      - 0
      - 0
+   * - ``features_flux``
+     - main 91c1b4d
+     - 26,260
+     - 0
+     - 681
+     - 59
+     - 1,688
+     - 28
+     - 0
+     - 0
+   * - ``log2``
+     - main 91c1b4d
+     - 21,304
+     - 0
+     - 746
+     - 54
+     - 1,759
+     - 23
+     - 0
+     - 0
 
 Every row passes. Before ``syn/pnr_sta.tcl`` sorted the paths by slack, the
 start and end points it printed were those of the first path group, which is
@@ -642,21 +662,27 @@ detailed routing held another 12 GB of the machine's 24 GB. In an earlier
 run it was stopped as detailed routing began, for the same reason.
 
 The detailed router holds 3.5 to 5 GB even for the 12,000-cell units
-(``regs``, ``model_store``, ``recorder``). ``history`` was stopped by the
-out-of-memory killer in its first detailed-routing pass at 3 GB and
-finished when started again from its global-routing database.
-``ensemble`` (30,267 cells, 8 GB in detailed routing) and ``log2`` were
-stopped before or early in detailed routing to make room for the lane in
-earlier runs. In the latest runs, which shared the machine with the lane,
-``scorer_lane`` and the test runs, ``div`` (40,871 cells), ``ensemble`` and
-``moments_small`` (``hbd_moments`` whole at the small build, 37,209 cells)
-were stopped in global routing, ``log2`` (22,205 cells) at 80 % of its first
-detailed-routing pass, ``features_flux`` (27,564 cells) at the start of
-detailed routing and ``features_small`` (``hbd_features`` whole at the
-small build, 73,032 cells) in placement, each because it could not finish
-within the working session. ``scorer_small`` was not run again. The glue
-logic of ``hbd_moments`` and ``hbd_features`` is therefore still laid out in
-no unit.
+(``regs``, ``model_store``, ``recorder``), and 9 to 10 GB for ``log2`` and
+``features_flux``. ``history`` was stopped by the out-of-memory killer in
+its first detailed-routing pass at 3 GB and finished when started again
+from its global-routing database.
+
+``log2`` (22,205 cells after synthesis) and ``features_flux`` (27,564)
+finished from the global-routing databases of an earlier run at the same
+RTL, side by side with three threads each. Detailed routing took about
+3 hours for each and five passes (13,159 and 13,388 violations after the
+first, 194 and 1 after the fourth), with peaks of 8.5 GB and 10.1 GB.
+
+``div`` (40,871 cells), ``ensemble`` (30,267) and ``moments_small``
+(``hbd_moments`` whole at the small build, 37,209 cells) have finished
+global routing with no overflow at this RTL, and their detailed routing has
+not run, because two detailed routers of this size fill the machine's
+24 GB and the working session ended first. ``features_small``
+(``hbd_features`` whole at the small build, 73,032 cells) was stopped in
+placement in an earlier session, and ``scorer_lane`` in global placement
+after 55 minutes, to give the running detailed routers memory.
+``scorer_small`` was not run again. The glue logic of ``hbd_moments`` and
+``hbd_features`` is therefore still laid out in no unit.
 
 The gate-level runs are the steps of ``make gates`` on the small build at
 main 20402f7, whose netlist has 264,797 standard cells. The reset check
