@@ -164,15 +164,53 @@ cannot predict (a swap while a READY-bank loss is undecided, a decision while
 a scrub find may mark the LIVE bank corrupt, the scrubber stopped before a
 planted uncorrectable word is certainly found), and no CI test reaches them.
 
-The testbench compares a register read with the model's state at the edge
-that completes the read, one edge later than the setup phase whose value the
-read returns (specification, Registers). A compared read one edge after an
-update would therefore expect the new value, so the tests that read such
-edges use uncompared reads and check them against the specification's values
-instead. The model also decides a pixel frame at its last beat and runs an
-injection at once, so STATUS and counters read within the pipeline's delay
-are not compared with it. ``REC_BUSY`` and the nine-record rule are loosely
-tied, so STATUS reads during an injection are not compared in full.
+A register read returns what the register holds in the read's setup phase
+(specification, Registers). The APB master hands every read to the model
+when its setup phase begins, after everything of the edge before it has been
+fed, and the model keeps the register as it stands then. The read is
+compared with that value when it completes. The model adds the events whose
+count edge is that edge, and it leaves a ``CTRL.HIST_CLR``, ``CTRL.LOAD`` or
+``CTRL.INJECT`` written at that edge out of ``STATUS``, ``LOAD_STATUS``,
+``INJ_STATUS`` and the refusal bits of ``IRQ_STATUS``. A ``TS_LO`` read
+latches the model's ``TS_HI``, so timestamp reads are compared once the
+timestamp has been loaded. Reads right behind a command and reads on either
+side of a count edge are compared too.
+
+The model decides a pixel frame at its last beat and runs an injection whole
+when it starts. The block makes both at edges that no port fixes
+(specification, Count edges), so the model keeps what they changed open, for
+a decision until 4 edges after the frame's trigger time and for an injection
+until the test reports its end. In that window:
+
+- a counter that they counted is compared with the range from the count
+  before them to the count after, and ``FRAME_NUM`` with the range over the
+  injected frames;
+- the ``IRQ_STATUS`` bits that they set and the bits of ``STATUS``,
+  ``LOAD_STATUS``, ``INJ_STATUS``, ``MODEL_ID0``, ``MODEL_ID1`` and the live
+  set that they changed are masked;
+- during an injection ``REC_BUSY``, ``REC_INFLIGHT`` and ``INJ_ACTIVE`` are
+  masked as well.
+
+STATUS and the counters are therefore bounded, not predicted, during an
+injection. The specification fixes no edge for an injected frame's start,
+decision or records, nor for the end of the injection, and the injector also
+waits for room in the record buffer and for read data, so nothing at the
+ports times them. The margin of 4 edges after a trigger time is our choice,
+because the specification bounds a decision only by the trigger time.
+
+These reads are still not compared:
+
+- polls of ``LOAD_BUSY`` and reads near the end of a load, because the model
+  learns the end from the poll;
+- reads in the few edges after a pixel beat of what the model changes at the
+  beat (``FRAME_NUM``, ``IN_FRAME``, ``APPLY_PEND``, ``SWAP_PEND``, the bank
+  states and the live set), because the block can show a change one edge
+  later at the earliest and the specification fixes no edge for them;
+- record counters and ``REC_INFLIGHT`` near a pixel frame's record, whose
+  making edge the model takes as the trigger time unless a test has measured
+  it;
+- reads that time the end of an injection, a load or a scrubber find from a
+  measurement on a repeat (see Timing that tests measure on a repeat).
 
 Top-level rules
 ---------------

@@ -11,9 +11,10 @@
  * model cannot time itself: the end of a load (hbd_ref_load_done) and the
  * end of an injection (hbd_ref_inject_done). Take expected results with
  * hbd_ref_pop_decision, hbd_ref_pop_trigger and hbd_ref_rec_write (once per
- * write response seen on the AXI write port), and register values with
- * hbd_ref_reg_expect. Bits the model cannot predict come with a zero mask,
- * and the ECC counters also with a range (hbd_ref_reg_range).
+ * write response seen on the AXI write port), and register reads with
+ * hbd_ref_read_setup and hbd_ref_read_expect (hbd_ref_reg_expect gives the
+ * model's present state). Bits the model cannot predict come with a zero
+ * mask, and the ECC counters also with a range (hbd_ref_reg_range).
  *
  * Report each release of rst_n with hbd_ref_release. The model ignores the
  * beats of the two edges the reset synchronizer still holds, and an APB write
@@ -217,6 +218,21 @@ int hbd_ref_reg_expect(const hbd_ref_t *r, uint32_t addr, uint32_t *value, uint3
    predicts (CNT_ECC_CORR, CNT_ECC_UNCORR). Returns 0 for every other
    register. */
 int hbd_ref_reg_range(const hbd_ref_t *r, uint32_t addr, uint32_t *lo, uint32_t *hi);
+
+/* APB reads. Call hbd_ref_read_setup for every read, compared or not, once
+   everything of the edge that its setup phase follows has been fed. The
+   model keeps the register as it stands in that cycle, which is what the
+   read returns: events counted up to that edge, and a HIST_CLR, LOAD or
+   INJECT written at that edge not yet in STATUS, LOAD_STATUS and INJ_STATUS.
+   A TS_LO read latches TS_HI there. hbd_ref_read_expect gives the kept value
+   with its mask and, when *ranged is set, the bounds of the whole value,
+   and returns the expected PSLVERR. Counters, FRAME_NUM and the bits a
+   pixel frame's decision or an injection changes at edges the ports do not
+   fix come as ranges or masked bits, the decision up to a few edges past
+   the frame's trigger time and the injection until hbd_ref_inject_done. */
+void hbd_ref_read_setup(hbd_ref_t *r, uint64_t cycle, uint32_t addr);
+int hbd_ref_read_expect(const hbd_ref_t *r, uint32_t *value, uint32_t *mask, uint32_t *lo,
+                        uint32_t *hi, int *ranged);
 
 /* Decisions, one per decided frame in decision order. */
 typedef struct {

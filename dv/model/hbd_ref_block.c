@@ -38,9 +38,15 @@ void ref_warn(hbd_ref_t *r, const char *fmt, ...) {
   fputc('\n', stderr);
 }
 
-void ref_irq(hbd_ref_t *r, int bit) { r->irq_status |= 1u << bit; }
+void ref_irq(hbd_ref_t *r, int bit) {
+  r->irq_status |= 1u << bit;
+  if (r->capture) r->capture->irq |= 1u << bit;
+}
 
-void ref_count(hbd_ref_t *r, int counter) { r->cnt[counter]++; }
+void ref_count(hbd_ref_t *r, int counter) {
+  r->cnt[counter]++;
+  if (r->capture) r->capture->cnt[counter]++;
+}
 
 /* An event counted at a later edge. A clear or W1C at that edge or earlier
    leaves it, so it is held until the model passes its edge. */
@@ -152,6 +158,7 @@ hbd_ref_t *hbd_ref_new(int pixel_w, int tile_max, int lanes, int trees, int dept
   r->page = (struct page **)calloc(BUCKETS, sizeof(r->page[0]));
   if (!r->page) abort();
   r->ing = ING_IDLE;
+  r->ts_hi_known = 1;
   r->stats.max_err_slot = -1;
   return r;
 }
@@ -408,6 +415,7 @@ static int set_valid(const hbd_ref_t *r, const uint32_t *s) {
 static void start_of_frame(hbd_ref_t *r, uint64_t cycle, int injected, ctx_t *c) {
   memset(c, 0, sizeof(*c));
   c->frame = ++r->frame_num;
+  if (r->capture) r->capture->frames++;
 
   if (r->apply_pend) {
     r->apply_pend = 0;
@@ -481,11 +489,15 @@ static void try_start_injection(hbd_ref_t *r, uint64_t cycle) {
   if (r->inj == INJ_REQUESTED && r->ing != ING_OPEN) run_injection(r, cycle);
 }
 
+/* The block runs the injection over a time no port fixes, so its effects
+   stay open until its end is reported. */
 static void run_injection(hbd_ref_t *r, uint64_t cycle) {
   uint32_t addr = r->inj_req_addr;
+  uint32_t pre[WINDOW_REGS];
   int aborted = 0;
 
   r->inj = INJ_RAN;
+  ref_window_begin(r, WIN_INJECT, pre);
   for (uint32_t f = 0; f < r->inj_req_frames && !aborted; f++) {
     ctx_t c;
     tile_t *tiles = (tile_t *)calloc((size_t)r->inj_req_tiles, sizeof(tile_t));
@@ -528,6 +540,7 @@ static void run_injection(hbd_ref_t *r, uint64_t cycle) {
     free(tiles);
   }
   ref_irq(r, HBD_IRQ_INJ_DONE);
+  ref_window_end(r, WIN_INJECT, pre, UINT64_MAX);
 }
 
 void hbd_ref_inject_done(hbd_ref_t *r, uint64_t cycle) {
@@ -538,6 +551,7 @@ void hbd_ref_inject_done(hbd_ref_t *r, uint64_t cycle) {
   }
   r->inj = INJ_IDLE;
   r->clr_next_pixel = 1;
+  ref_window_close(r, WIN_INJECT);
   ref_lane_inject_end(r, r->inj_id, cycle);
   ref_scrub_track(r);
 }
@@ -604,9 +618,12 @@ static void frame_discard(hbd_ref_t *r, int counter, uint64_t cycle) {
    a new request came after the frame's start. */
 static void frame_accept(hbd_ref_t *r, uint64_t cycle) {
   ctx_t *c = &r->fctx;
+  uint32_t pre[WINDOW_REGS];
 
   beat_event(r, cycle, K_ACCEPTED, -1);
+  ref_window_begin(r, WIN_PIXEL, pre);
   ref_decide(r, c, r->tile, cycle);
+  ref_window_end(r, WIN_PIXEL, pre, ref_decision_until(r, cycle));
   if (c->hist_reset) {
     memset(r->hist, 0, sizeof(r->hist));
     if (!r->hist_new) r->hist_pend = 0;
@@ -806,6 +823,8 @@ static int reg_access(uint32_t a) {
 }
 
 static void ctrl_write(hbd_ref_t *r, uint64_t cycle, uint32_t v) {
+  if (v & (HBD_BIT(HBD_CTRL_HIST_CLR) | HBD_BIT(HBD_CTRL_LOAD) | HBD_BIT(HBD_CTRL_INJECT)))
+    ref_command_seen(r, cycle);
   if (v & HBD_BIT(HBD_CTRL_APPLY)) r->apply_pend = 1;
   if (v & HBD_BIT(HBD_CTRL_SWAP)) r->swap_pend = 1;
   if (v & HBD_BIT(HBD_CTRL_LOAD)) {
@@ -832,6 +851,7 @@ static void ctrl_write(hbd_ref_t *r, uint64_t cycle, uint32_t v) {
   }
   if (v & HBD_BIT(HBD_CTRL_CNT_CLR)) {
     memset(r->cnt, 0, sizeof(r->cnt));
+    ref_window_cleared(r);
     ref_ecc_snapshot_cnt(r);
     r->cnt[K_REC_MADE] = (uint32_t)r->inflight;
   }

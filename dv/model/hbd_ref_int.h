@@ -135,6 +135,33 @@ typedef struct {
   int count;
 } recq_t;
 
+/* Registers whose changing bits a window masks */
+#define WINDOW_REGS 22
+
+/* Register effects the model makes at once but the block makes at edges the
+   specification leaves open: a pixel frame's decision up to its trigger time,
+   and a whole injection until its end is reported. */
+typedef struct {
+  int open;
+  uint64_t until;      /* last edge at which an effect can still be missing */
+  uint32_t cnt[K_COUNTERS];   /* counts made at once */
+  int cleared;         /* CTRL.CNT_CLR since they were made */
+  uint32_t irq;        /* IRQ_STATUS bits set at once */
+  uint32_t diff[WINDOW_REGS];  /* bits changed at once */
+  uint32_t frames;     /* frame numbers taken */
+  int records;         /* records made at once, so REC_BUSY and REC_INFLIGHT are open */
+  int inj_id;
+} window_t;
+
+enum { WIN_PIXEL, WIN_INJECT, WINDOWS };
+
+/* Read view of the APB read in progress */
+typedef struct {
+  uint64_t setup;      /* edge the setup phase follows */
+  uint32_t addr, value, mask, lo, hi;
+  int err, ranged;
+} read_view_t;
+
 enum { ING_IDLE, ING_OPEN, ING_DROP };
 enum { INJ_IDLE, INJ_REQUESTED, INJ_RAN };
 
@@ -159,6 +186,19 @@ struct hbd_ref {
   event_t event[MAX_EVENTS];
   int events;
   int hist_new;        /* history reset requested after the open frame's start */
+
+  /* STATUS, LOAD_STATUS, INJ_STATUS and IRQ_STATUS before a HIST_CLR, LOAD
+     or INJECT command, which reaches them one edge after its write edge */
+  int cmd_valid;
+  uint64_t cmd_edge;
+  uint32_t cmd_status, cmd_status_mask, cmd_load, cmd_load_mask, cmd_inj, cmd_irq;
+
+  /* read view and the windows it masks */
+  window_t win[WINDOWS];
+  window_t *capture;   /* window that takes the counts and bits being made */
+  read_view_t view;
+  int ts_hi_known;
+  uint32_t ts_hi;      /* TS_HI as the last TS_LO read latched it */
 
   /* timestamp: the counter holds ts_base in the cycle after edge ts_edge */
   int ts_known;
@@ -246,6 +286,15 @@ void ref_release_bank(hbd_ref_t *r, const ctx_t *c);
 void ref_irq(hbd_ref_t *r, int bit);
 void ref_count(hbd_ref_t *r, int counter);
 void ref_event(hbd_ref_t *r, uint64_t edge, int counter, int bit);
+
+/* hbd_ref_view.c */
+void ref_window_begin(hbd_ref_t *r, int which, uint32_t pre[WINDOW_REGS]);
+void ref_window_end(hbd_ref_t *r, int which, const uint32_t pre[WINDOW_REGS], uint64_t until);
+void ref_window_close(hbd_ref_t *r, int which);
+void ref_window_cleared(hbd_ref_t *r);
+window_t *ref_window_of(hbd_ref_t *r, int inj_id);
+void ref_command_seen(hbd_ref_t *r, uint64_t cycle);
+uint64_t ref_decision_until(const hbd_ref_t *r, uint64_t e0);
 
 /* hbd_ref_scrub.c */
 int ref_scrubbed(const bank_t *b);

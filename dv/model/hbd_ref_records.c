@@ -142,16 +142,22 @@ static int ring_free(const hbd_ref_t *r) {
   return (int)r->ring_size - 1 - used - r->inflight;
 }
 
+/* An injected record counts in its injection's window, because the block
+   makes it at a time no port fixes. */
 static void commit(hbd_ref_t *r, rec_t *e) {
+  window_t *saved = r->capture;
+
+  if (e->injected) r->capture = ref_window_of(r, e->inj_id);
   ref_count(r, K_REC_MADE);
   if ((!e->injected && r->inflight >= HBD_REF_REC_BUF) || ring_free(r) <= 0) {
     ref_count(r, K_REC_OVERFLOW);
     ref_irq(r, HBD_IRQ_REC_OVF);
     free(e);
-    return;
+  } else {
+    r->inflight++;
+    q_push(&r->buffer, e);
   }
-  r->inflight++;
-  q_push(&r->buffer, e);
+  r->capture = saved;
 }
 
 void ref_flush_records(hbd_ref_t *r, uint64_t cycle) {

@@ -25,6 +25,11 @@ import "DPI-C" function int hbd_ref_reg_expect(chandle r, int unsigned addr,
                                                output int unsigned mask);
 import "DPI-C" function int hbd_ref_reg_range(chandle r, int unsigned addr,
                                               output int unsigned lo, output int unsigned hi);
+import "DPI-C" function void hbd_ref_read_setup(chandle r, longint unsigned cycle,
+                                                int unsigned addr);
+import "DPI-C" function int hbd_ref_read_expect(chandle r, output int unsigned value,
+                                                output int unsigned mask, output int unsigned lo,
+                                                output int unsigned hi, output int ranged);
 import "DPI-C" function int hbd_ref_pop_trigger(chandle r, output longint unsigned set,
                                                 output int unsigned width);
 import "DPI-C" function int hbd_ref_rec_pending(chandle r);

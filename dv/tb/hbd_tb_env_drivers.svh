@@ -75,14 +75,14 @@ class hbd_apb_master;
       if (!pslverr && a == REG_RING_SIZE) records.ring_config(op.data & 32'hFFFF, 1'b0);
     end else if (op.compare) begin
       int unsigned exp_value, mask, lo, hi;
-      int exp_err;
+      int exp_err, ranged;
       bit ok;
       hbd_ref_advance(ref_model, n);
-      exp_err = hbd_ref_reg_expect(ref_model, op.addr, exp_value, mask);
+      exp_err = hbd_ref_read_expect(ref_model, exp_value, mask, lo, hi, ranged);
       ok = ((prdata & mask) == (exp_value & mask)) && (pslverr == (exp_err != 0));
       `CHECK(ok, ("APB read 0x%03x = 0x%08x err %0d, expected 0x%08x err %0d under mask 0x%08x",
                   op.addr, prdata, pslverr, exp_value, exp_err, mask))
-      if (!pslverr && hbd_ref_reg_range(ref_model, op.addr, lo, hi) != 0)
+      if (!pslverr && ranged != 0)
         `CHECK(prdata >= lo && prdata <= hi, ("APB read 0x%03x = %0d, expected %0d to %0d",
                                               op.addr, prdata, lo, hi))
     end
@@ -148,6 +148,8 @@ class hbd_apb_master;
         pprot_values |= 32'd1 << op.pprot;
         cur = op;
         state = APB_SETUP;
+        // The read returns the register as it stands in this setup cycle.
+        if (!op.write) hbd_ref_read_setup(ref_model, n, op.addr);
       end
     end else if (state == APB_SETUP) begin
       state = APB_ACCESS;

@@ -16,3 +16,4 @@ dv/model/hbd_ref_frame.c
 dv/model/hbd_ref_moments.c
 dv/model/hbd_ref_records.c
 dv/model/hbd_ref_scrub.c
+dv/model/hbd_ref_view.c

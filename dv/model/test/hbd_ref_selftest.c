@@ -1267,6 +1267,95 @@ static void test_meet_edges(void) {
   }
 }
 
+/* READ VIEW */
+static uint32_t view(hbd_ref_t *r, uint64_t setup, uint32_t addr, uint32_t *mask, uint32_t *lo,
+                     uint32_t *hi) {
+  uint32_t v, m, l, h;
+  int ranged;
+
+  hbd_ref_read_setup(r, setup, addr);
+  hbd_ref_read_expect(r, &v, &m, &l, &h, &ranged);
+  if (mask) *mask = m;
+  if (lo) *lo = ranged ? l : v;
+  if (hi) *hi = ranged ? h : v;
+  return v;
+}
+
+static void test_read_view(void) {
+  hbd_ref_t *r = hbd_ref_new(16, 512, 4, TREES, DEPTH);
+  const uint32_t load_bits = HBD_BIT(HBD_STAT_LOAD_BUSY) | 7u << HBD_STAT_BANK0_LSB;
+  uint8_t zero[128];
+  uint32_t m, lo, hi;
+
+  memset(zero, 0, sizeof(zero));
+  hbd_ref_release(r, 1);
+
+  /* a stray beat at edge 20 is counted at edge 22 */
+  hbd_ref_beat(r, 20, 0, 0, 0);
+  CHECK_EQ(view(r, 21, HBD_REG_CNT_STRAY, NULL, NULL, NULL), 0);
+  CHECK_EQ(view(r, 22, HBD_REG_CNT_STRAY, NULL, NULL, NULL), 1);
+  CHECK_EQ(view(r, 21, HBD_REG_IRQ_STATUS, NULL, NULL, NULL), 0);
+
+  /* a history clear written at edge 30 reaches STATUS at edge 31 */
+  CHECK_EQ(hbd_ref_apb_write(r, 30, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_HIST_CLR), 0xF), 0);
+  CHECK_EQ(view(r, 30, HBD_REG_STATUS, NULL, NULL, NULL) >> HBD_STAT_HIST_PEND & 1, 0);
+  CHECK_EQ(view(r, 31, HBD_REG_STATUS, NULL, NULL, NULL) >> HBD_STAT_HIST_PEND & 1, 1);
+
+  /* a load written at edge 40 shows LOAD_BUSY and a LOADING bank 0 from edge 41 */
+  CHECK_EQ(hbd_ref_apb_write(r, 40, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_LOAD), 0xF), 0);
+  CHECK_EQ(view(r, 40, HBD_REG_STATUS, NULL, NULL, NULL) & load_bits, 0);
+  CHECK_EQ(view(r, 41, HBD_REG_STATUS, NULL, NULL, NULL) & load_bits,
+           HBD_BIT(HBD_STAT_LOAD_BUSY) | 1u << HBD_STAT_BANK0_LSB);
+  hbd_ref_load_done(r, 45);
+
+  /* TS_LO gives the counter of the setup cycle and latches TS_HI */
+  CHECK_EQ(hbd_ref_apb_write(r, 48, HBD_REG_TS_LOAD_LO, 0xFFFFFFFEu, 0xF), 0);
+  CHECK_EQ(hbd_ref_apb_write(r, 50, HBD_REG_TS_LOAD_HI, 7, 0xF), 0);
+  CHECK_EQ(hbd_ref_apb_write(r, 52, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_TS_LOAD), 0xF), 0);
+  CHECK_EQ(view(r, 52, HBD_REG_TS_LO, &m, NULL, NULL), 0xFFFFFFFEu);
+  CHECK_EQ(m, 0xFFFFFFFFu);
+  CHECK_EQ(view(r, 54, HBD_REG_TS_HI, NULL, NULL, NULL), 7);
+  CHECK_EQ(view(r, 60, HBD_REG_TS_HI, NULL, NULL, NULL), 7);
+  CHECK_EQ(view(r, 60, HBD_REG_TS_LO, NULL, NULL, NULL), 6);
+  CHECK_EQ(view(r, 62, HBD_REG_TS_HI, NULL, NULL, NULL), 8);
+
+  /* an injection of one frame, run by the model at once */
+  hbd_ref_mem_write(r, 0x1000, zero, sizeof(zero));
+  CHECK_EQ(hbd_ref_apb_write(r, 70, HBD_REG_INJ_ADDR, 0x1000, 0xF), 0);
+  CHECK_EQ(hbd_ref_apb_write(r, 72, HBD_REG_INJ_FRAMES, 1, 0xF), 0);
+  CHECK_EQ(hbd_ref_apb_write(r, 74, HBD_REG_INJ_TILES, 1, 0xF), 0);
+  CHECK_EQ(hbd_ref_apb_write(r, 76, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_INJECT), 0xF), 0);
+  hbd_ref_inject_done(r, 100);
+  CHECK_EQ(view(r, 100, HBD_REG_INJ_STATUS, NULL, NULL, NULL), 1);
+
+  /* the second one shows the first one's count right behind its command,
+     then leaves the count and the counters open until its end */
+  CHECK_EQ(hbd_ref_apb_write(r, 120, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_INJECT), 0xF), 0);
+  CHECK_EQ(view(r, 120, HBD_REG_INJ_STATUS, &m, NULL, NULL), 1);
+  CHECK_EQ(m, 0xFFFFFFFFu);
+  CHECK_EQ(view(r, 120, HBD_REG_STATUS, &m, NULL, NULL) >> HBD_STAT_INJ_ACTIVE & 1, 0);
+  CHECK_EQ(m >> HBD_STAT_INJ_ACTIVE & 1, 1);
+  view(r, 121, HBD_REG_INJ_STATUS, &m, NULL, NULL);
+  CHECK_EQ(m & 1, 0);
+  view(r, 121, HBD_REG_STATUS, &m, NULL, NULL);
+  CHECK_EQ(m >> HBD_STAT_INJ_ACTIVE & 1, 0);
+  view(r, 121, HBD_REG_CNT_INJECTED, &m, &lo, &hi);
+  CHECK(m == 0 && lo == 1 && hi == 2, "CNT_INJECTED during the injection: mask %x, %u to %u", m,
+        lo, hi);
+  view(r, 121, HBD_REG_FRAME_NUM, &m, &lo, &hi);
+  CHECK(m == 0 && lo == 1 && hi == 2, "FRAME_NUM during the injection: mask %x, %u to %u", m,
+        lo, hi);
+  view(r, 121, HBD_REG_IRQ_STATUS, &m, NULL, NULL);
+  CHECK_EQ(m >> HBD_IRQ_DECISION & 1, 0);
+  hbd_ref_inject_done(r, 200);
+  CHECK_EQ(view(r, 200, HBD_REG_CNT_INJECTED, &m, NULL, NULL), 2);
+  CHECK_EQ(m, 0xFFFFFFFFu);
+  CHECK_EQ(view(r, 200, HBD_REG_STATUS, &m, NULL, NULL) >> HBD_STAT_INJ_ACTIVE & 1, 0);
+  CHECK_EQ(m >> HBD_STAT_INJ_ACTIVE & 1, 1);
+  CHECK_EQ(hbd_ref_warnings(r), 0);
+  hbd_ref_free(r);
+}
+
 int main(void) {
   test_moments();
   test_features();
@@ -1280,6 +1369,7 @@ int main(void) {
   test_store_rules();
   test_count_edges();
   test_meet_edges();
+  test_read_view();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -68,14 +68,14 @@ class hbd_tests_base;
     int unsigned status;
 
     wait_cycles(16);
-    rd_raw(REG_STATUS, status);
+    rd_value(REG_STATUS, status);
     while ((status & (32'd1 << STAT_INJ_ACTIVE)) != 0) begin
       if (now() - start > timeout) begin
         `CHECK(0, ("injection still active after %0d cycles", timeout))
         return;
       end
       wait_cycles(64);
-      rd_raw(REG_STATUS, status);
+      rd_value(REG_STATUS, status);
     end
     hbd_ref_inject_done(model(), last_access_edge());
     wait_cycles(build.latency + 300);

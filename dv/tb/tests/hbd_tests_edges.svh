@@ -280,9 +280,7 @@ class hbd_tests_edges extends hbd_tests_base;
     bus(held);
     ctrl(CTRL_INJECT);
     wait_cycles(64);
-    // The status read is raw because the model has already made the injected
-    // records, so its REC_BUSY differs from the block.
-    rd_raw(REG_STATUS, status);
+    rd_value(REG_STATUS, status);
     `CHECK((status & (32'd1 << STAT_INJ_ACTIVE)) != 0, ("injection not active after its request"))
 
     for (int edges = FIRST_EDGE; edges <= LAST_EDGE; edges++) begin
@@ -545,8 +543,7 @@ class hbd_tests_edges extends hbd_tests_base;
   // the edge after their write edge. A STATUS read in the APB access right
   // behind the write therefore shows the state before the command, and the
   // next read shows HIST_PEND, LOAD_BUSY with the target bank LOADING, and
-  // INJ_ACTIVE. These reads are raw because the model's REC_BUSY runs ahead
-  // of the block during an injection, and the named bits are checked instead.
+  // INJ_ACTIVE. Every read is also compared with the model.
   task edge_status_commands();
     hbd_case c = load_case(case_name("main256"));
     int unsigned status;
@@ -557,10 +554,10 @@ class hbd_tests_edges extends hbd_tests_base;
 
     // History clear with no frame in progress
     wr_async(REG_CTRL, 32'd1 << CTRL_HIST_CLR);
-    rd_raw(REG_STATUS, status);
+    rd_value(REG_STATUS, status);
     `CHECK((status & (32'd1 << STAT_HIST_PEND)) == 0,
            ("STATUS 0x%08x right behind CTRL.HIST_CLR: HIST_PEND already set", status))
-    rd_raw(REG_STATUS, status);
+    rd_value(REG_STATUS, status);
     `CHECK((status & (32'd1 << STAT_HIST_PEND)) != 0,
            ("STATUS 0x%08x one access after CTRL.HIST_CLR: HIST_PEND clear", status))
     rd(REG_STATUS);
@@ -570,12 +567,12 @@ class hbd_tests_edges extends hbd_tests_base;
     wr(REG_MODEL_ADDR, IMAGE_B);
     wr(REG_MODEL_LEN, c.ens[1].image.size());
     wr_async(REG_CTRL, 32'd1 << CTRL_LOAD);
-    rd_raw(REG_STATUS, status);
+    rd_value(REG_STATUS, status);
     `CHECK((status & (32'd1 << STAT_LOAD_BUSY)) == 0,
            ("STATUS 0x%08x right behind CTRL.LOAD: LOAD_BUSY already set", status))
     `CHECK(((status >> STAT_BANK1_LSB) & 7) != 1,
            ("STATUS 0x%08x right behind CTRL.LOAD: bank 1 already LOADING", status))
-    rd_raw(REG_STATUS, status);
+    rd_value(REG_STATUS, status);
     `CHECK((status & (32'd1 << STAT_LOAD_BUSY)) != 0,
            ("STATUS 0x%08x one access after CTRL.LOAD: LOAD_BUSY clear", status))
     `CHECK(((status >> STAT_BANK1_LSB) & 7) == 1,
@@ -588,10 +585,10 @@ class hbd_tests_edges extends hbd_tests_base;
     wr(REG_INJ_FRAMES, 1);
     wr(REG_INJ_TILES, 4);
     wr_async(REG_CTRL, 32'd1 << CTRL_INJECT);
-    rd_raw(REG_STATUS, status);
+    rd_value(REG_STATUS, status);
     `CHECK((status & (32'd1 << STAT_INJ_ACTIVE)) == 0,
            ("STATUS 0x%08x right behind CTRL.INJECT: INJ_ACTIVE already set", status))
-    rd_raw(REG_STATUS, status);
+    rd_value(REG_STATUS, status);
     `CHECK((status & (32'd1 << STAT_INJ_ACTIVE)) != 0,
            ("STATUS 0x%08x one access after CTRL.INJECT: INJ_ACTIVE clear", status))
     wait_inject(400000);

@@ -73,9 +73,9 @@ class hbd_tests_main;
 
     // The counter holds ts0 in the cycle after the write edge and counts
     // every cycle, so a read returns its access cycle's value or the one before.
-    rd_raw(REG_TS_LO, lo);
+    rd_value(REG_TS_LO, lo);
     at = last_access_edge();
-    rd_raw(REG_TS_HI, hi);
+    rd_value(REG_TS_HI, hi);
     ts = {hi, lo};
     want = ts0 + (at - 1 - loaded);
     `CHECK(ts == want || ts + 1 == want,
@@ -127,7 +127,7 @@ class hbd_tests_main;
 
     wait_cycles(16);
     forever begin
-      rd_raw(REG_STATUS, status);
+      rd_value(REG_STATUS, status);
       if (!status[STAT_INJ_ACTIVE]) break;
       if (now() - start > timeout) begin
         `CHECK(0, ("injection still active after %0d cycles", timeout))

@@ -78,20 +78,20 @@ class hbd_tests_review extends hbd_tests_base;
     wr(REG_MODEL_LEN, image.size());
   endtask
 
-  // Software polls INJ_ACTIVE, tells the model when it fell, and compares the
-  // status only after the last injected frame's records are out.
+  // Software polls INJ_ACTIVE, tells the model when it fell, and reads the
+  // status again once the last injected frame's records are out.
   task wait_inject(longint unsigned timeout);
     longint unsigned start = now();
     int unsigned status;
     wait_cycles(16);
-    rd_raw(REG_STATUS, status);
+    rd_value(REG_STATUS, status);
     while (status & (32'd1 << STAT_INJ_ACTIVE)) begin
       if (now() - start > timeout) begin
         `CHECK(0, ("injection still active after %0d cycles", timeout))
         return;
       end
       wait_cycles(64);
-      rd_raw(REG_STATUS, status);
+      rd_value(REG_STATUS, status);
     end
     hbd_ref_inject_done(model(), last_access_edge());
     wait_stream();
@@ -154,8 +154,11 @@ class hbd_tests_review extends hbd_tests_base;
   task rd_exact(int unsigned addr);
     int unsigned value;
     int unsigned mask;
+    int unsigned lo;
+    int unsigned hi;
+    int ranged;
     rd(addr);
-    void'(hbd_ref_reg_expect(model(), addr, value, mask));
+    void'(hbd_ref_read_expect(model(), value, mask, lo, hi, ranged));
     `CHECK(mask == 32'hFFFF_FFFF, ("register 0x%03x predicted only under mask 0x%08x", addr, mask))
   endtask
 

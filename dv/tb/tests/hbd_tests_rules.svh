@@ -133,7 +133,7 @@ class hbd_tests_rules extends hbd_tests_base;
       longint unsigned count_edge, target;
       beats_t stray;
       beat_t empty = '{data: 0, user: 0, last: 0};
-      rd_raw(REG_CNT_STRAY, previous);
+      rd_value(REG_CNT_STRAY, previous);
       stray.push_back(empty);
       tag = send_beats(stray, back_to_back(0));
       `WAIT_FOR(ok, last_beat_edge(tag) != 0, 1000, "a stray beat")
@@ -145,7 +145,7 @@ class hbd_tests_rules extends hbd_tests_base;
         return;
       end
       wait_cycles(target - 2 - now());
-      rd_raw(REG_CNT_STRAY, v);
+      rd_value(REG_CNT_STRAY, v);
       `CHECK(last_access_edge() == target,
              ("read completed at edge %0d, %0d planned", last_access_edge(), target))
       if (v == previous + 1) begin

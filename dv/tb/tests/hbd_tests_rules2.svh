@@ -286,7 +286,8 @@ class hbd_tests_rules2 extends hbd_tests_base;
   endfunction
 
   // A read with an idle bus completes two edges after it is issued.
-  task read_at(int unsigned addr, longint unsigned at, output int unsigned value);
+  task read_at(int unsigned addr, longint unsigned at, output int unsigned value,
+               input bit compared = 1'b0);
     value = 0;
     if (at < now() + 2) begin
       `CHECK(0, ("read of 0x%03x planned for edge %0d cannot complete before edge %0d", addr, at,
@@ -294,7 +295,8 @@ class hbd_tests_rules2 extends hbd_tests_base;
       return;
     end
     wait_until(at - 2);
-    rd_raw(addr, value);
+    if (compared) rd_value(addr, value);
+    else rd_raw(addr, value);
     `CHECK(last_access_edge() == at, ("read of 0x%03x completed at edge %0d, %0d planned", addr,
                                       last_access_edge(), at))
   endtask
@@ -363,11 +365,11 @@ class hbd_tests_rules2 extends hbd_tests_base;
     bring_up(0);
 
     for (int k = 0; k <= 3; k++) begin
-      rd_raw(REG_CNT_STRAY, count);
+      rd_value(REG_CNT_STRAY, count);
       tag = send_beats(single_beat(empty_beat()), back_to_back(0));
       `WAIT_FOR(ok, last_beat_edge(tag) != 0, 1000, "a stray beat")
       count_edge = last_beat_edge(tag) + 2;
-      read_at(REG_CNT_STRAY, count_edge + k, value);
+      read_at(REG_CNT_STRAY, count_edge + k, value, 1);
       seen = value == count + 1;
       `CHECK(seen == (k >= 1 + READ_LAG),
              ("CNT_STRAY read completing %0d edges after the stray beat's count edge: %0d, %s expected", k,
@@ -381,7 +383,7 @@ class hbd_tests_rules2 extends hbd_tests_base;
       tag = send_beats(single_beat(pulse()), back_to_back(0));
       `WAIT_FOR(ok, last_beat_edge(tag) != 0, 1000, "a short-line pulse")
       count_edge = last_beat_edge(tag) + 2;
-      read_at(REG_IRQ_STATUS, count_edge + k, value);
+      read_at(REG_IRQ_STATUS, count_edge + k, value, 1);
       seen = ((value >> IRQ_DISCARD) & 1) != 0;
       `CHECK(seen == (k >= 1 + READ_LAG),
              ("IRQ_STATUS read completing %0d edges after a discard's count edge: 0x%04x, DISCARD %s expected",
@@ -401,8 +403,8 @@ class hbd_tests_rules2 extends hbd_tests_base;
         ctrl(CTRL_TS_LOAD);
         e = last_access_edge();
         a = e + 2 + d;
-        read_at(REG_TS_LO, a, lo);
-        rd_raw(REG_TS_HI, hi);
+        read_at(REG_TS_LO, a, lo, 1);
+        rd_value(REG_TS_HI, hi);
         got = {hi, lo};
         want = loaded + (a - 1 - READ_LAG - e);
         `CHECK(got == want,
@@ -414,9 +416,9 @@ class hbd_tests_rules2 extends hbd_tests_base;
     wr(REG_TS_LOAD_LO, below[31:0]);
     wr(REG_TS_LOAD_HI, below[63:32]);
     ctrl(CTRL_TS_LOAD);
-    rd_raw(REG_TS_LO, lo);
+    rd_value(REG_TS_LO, lo);
     wait_cycles(200);
-    rd_raw(REG_TS_HI, hi);
+    rd_value(REG_TS_HI, hi);
     `CHECK(lo == 32'hFFFF_FFFF && hi == 7,
            ("TS_LO 0x%08x, then TS_HI %0d 200 cycles later, 0xffffffff and the latched 7 expected", lo, hi))
     rd(REG_STATUS);
@@ -478,10 +480,10 @@ class hbd_tests_rules2 extends hbd_tests_base;
 
       `WAIT_FOR(ok, last_beat_edge(dropped) != 0, 400000, "the pulse behind the frame")
       pulse_edge = last_beat_edge(dropped);
-      read_at(REG_STATUS, pulse_edge + 4, status);
-      rd_raw(REG_CNT_INJ_DROP, now_drops);
-      rd_raw(REG_CNT_APPLY_REF, now_refusals);
-      rd_raw(REG_CNT_DECIDED, now_decided);
+      read_at(REG_STATUS, pulse_edge + 4, status, 1);
+      rd_value(REG_CNT_INJ_DROP, now_drops);
+      rd_value(REG_CNT_APPLY_REF, now_refusals);
+      rd_value(REG_CNT_DECIDED, now_decided);
       `CHECK(now_decided == decided,
              ("round %0d: the open frame was decided %0d edges after its last beat, before the probe of the pulse",
               round, now() - last_beat_edge(frame)))
@@ -572,8 +574,8 @@ class hbd_tests_rules2 extends hbd_tests_base;
     wr(REG_TRIG_WIDTH, 6);
     wr(REG_CTRL, bit_of(CTRL_CNT_CLR) | bit_of(CTRL_TS_LOAD) | bit_of(CTRL_HIST_CLR) | bit_of(CTRL_APPLY));
     e = last_access_edge();
-    rd_raw(REG_TS_LO, lo);
-    rd_raw(REG_TS_HI, hi);
+    rd_value(REG_TS_LO, lo);
+    rd_value(REG_TS_HI, hi);
     `CHECK({hi, lo} == loaded, ("timestamp 0x%08x%08x read right behind CTRL with TS_LOAD, 0x%016x expected",
                                 hi, lo, loaded))
     for (int unsigned r = REG_CNT_ACCEPTED; r <= REG_CNT_DECIDED; r += 4) begin
@@ -637,10 +639,10 @@ class hbd_tests_rules2 extends hbd_tests_base;
     seen.frames = 0;
     seen.tiles = 0;
     wr(REG_CTRL, 32'h7F);
-    rd_raw(REG_TS_LO, lo);
-    rd_raw(REG_TS_HI, hi);
+    rd_value(REG_TS_LO, lo);
+    rd_value(REG_TS_HI, hi);
     `CHECK({hi, lo} == again, ("timestamp 0x%08x%08x after all seven bits, 0x%016x expected", hi, lo, again))
-    rd_raw(REG_LOAD_STATUS, load_status);
+    rd_value(REG_LOAD_STATUS, load_status);
     `CHECK(cause(load_status) == 7, ("LOAD_STATUS 0x%03x after all seven bits during a load, cause 7 expected",
                                      load_status))
     wait_load_and_inject();
@@ -699,8 +701,8 @@ class hbd_tests_rules2 extends hbd_tests_base;
     foreach (steps[i]) begin
       point_load(steps[i].image, c.ens[steps[i].to].image);
       wr_async(REG_CTRL, bit_of(CTRL_LOAD));
-      rd_raw(REG_LOAD_STATUS, behind);
-      rd_raw(REG_LOAD_STATUS, next);
+      rd_value(REG_LOAD_STATUS, behind);
+      rd_value(REG_LOAD_STATUS, next);
       `CHECK(target(behind) == steps[i].from && cause(behind) == 0,
              ("LOAD_STATUS 0x%03x right behind CTRL.LOAD, the last command's bank %0d expected", behind,
               steps[i].from))
@@ -708,8 +710,8 @@ class hbd_tests_rules2 extends hbd_tests_base;
              ("LOAD_STATUS 0x%03x one access after CTRL.LOAD, bank %0d expected", next, steps[i].to))
 
       wr_async(REG_CTRL, bit_of(CTRL_LOAD));
-      rd_raw(REG_LOAD_STATUS, behind);
-      rd_raw(REG_LOAD_STATUS, next);
+      rd_value(REG_LOAD_STATUS, behind);
+      rd_value(REG_LOAD_STATUS, next);
       `CHECK(cause(behind) == 0, ("LOAD_STATUS 0x%03x right behind a refused CTRL.LOAD, the old cause expected",
                                   behind))
       `CHECK(cause(next) == 7 && target(next) == steps[i].to,
@@ -730,8 +732,8 @@ class hbd_tests_rules2 extends hbd_tests_base;
     `CHECK((value & 32'hFFFF) == 2, ("INJ_STATUS not 2 after two injected frames"))
     set_injection(INJECT, 1, 4);
     wr_async(REG_CTRL, bit_of(CTRL_INJECT));
-    rd_raw(REG_INJ_STATUS, behind);
-    rd_raw(REG_INJ_STATUS, next);
+    rd_value(REG_INJ_STATUS, behind);
+    rd_value(REG_INJ_STATUS, next);
     `CHECK(behind == 2, ("INJ_STATUS 0x%08x right behind CTRL.INJECT, the last injection's 2 expected", behind))
     `CHECK(next == 0, ("INJ_STATUS 0x%08x one access after an accepted CTRL.INJECT, 0 expected", next))
     wait_inject();

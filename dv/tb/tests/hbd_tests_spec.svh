@@ -330,16 +330,16 @@ class hbd_tests_spec extends hbd_tests_base;
     wr(REG_TS_LOAD_HI, ts0[63:32]);
     ctrl(CTRL_TS_LOAD);
     loaded = last_access_edge();
-    rd_raw(REG_TS_LO, lo);
+    rd_value(REG_TS_LO, lo);
     at = last_access_edge();
     `CHECK(timestamp_near(ts0, loaded, {32'd7, lo}, at),
            ("TS_LO 0x%08x at edge %0d, %0d edges after the load", lo, at, at - loaded))
     wait_cycles(6000);
-    rd_raw(REG_TS_HI, hi);
+    rd_value(REG_TS_HI, hi);
     `CHECK(hi == 7, ("TS_HI %0d after the carry with no new TS_LO read, the latched 7 expected", hi))
-    rd_raw(REG_TS_LO, lo);
+    rd_value(REG_TS_LO, lo);
     at = last_access_edge();
-    rd_raw(REG_TS_HI, hi);
+    rd_value(REG_TS_HI, hi);
     `CHECK(timestamp_near(ts0, loaded, {hi, lo}, at),
            ("timestamp 0x%08x%08x at edge %0d after the carry", hi, lo, at))
     rd(REG_STATUS);
