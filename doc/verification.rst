@@ -176,15 +176,17 @@ latches the model's ``TS_HI``, so timestamp reads are compared once the
 timestamp has been loaded. Reads right behind a command and reads on either
 side of a count edge are compared too.
 
-The model decides a pixel frame at its last beat and runs an injection whole
-when it starts. The block makes both at edges that no port fixes
-(specification, Count edges), so the model keeps what they changed open, for
-a decision until 4 edges after the frame's trigger time and for an injection
-until the test reports its end. In that window:
+The model also makes some effects at once that the block makes at edges no
+port fixes (specification, Count edges). It starts and ends a pixel frame at
+the beat, decides it at its last beat and runs an injection whole when the
+injection starts. It therefore keeps open what each of them changed: for 4
+edges from a beat that starts or ends a frame, up to 4 edges past the frame's
+trigger time for a decision, and for an injection until the test reports its
+end. In that window:
 
 - a counter that they counted is compared with the range from the count
   before them to the count after, and ``FRAME_NUM`` with the range over the
-  injected frames;
+  frames that started;
 - the ``IRQ_STATUS`` bits that they set and the bits of ``STATUS``,
   ``LOAD_STATUS``, ``INJ_STATUS``, ``MODEL_ID0``, ``MODEL_ID1`` and the live
   set that they changed are masked;
@@ -195,17 +197,14 @@ STATUS and the counters are therefore bounded, not predicted, during an
 injection. The specification fixes no edge for an injected frame's start,
 decision or records, nor for the end of the injection, and the injector also
 waits for room in the record buffer and for read data, so nothing at the
-ports times them. The margin of 4 edges after a trigger time is our choice,
-because the specification bounds a decision only by the trigger time.
+ports times them. The two margins of 4 edges are our choice. The
+specification bounds a decision only by the trigger time, and it says only
+that ``IN_FRAME`` changes within a few cycles of the beat.
 
 These reads are still not compared:
 
 - polls of ``LOAD_BUSY`` and reads near the end of a load, because the model
   learns the end from the poll;
-- reads in the few edges after a pixel beat of what the model changes at the
-  beat (``FRAME_NUM``, ``IN_FRAME``, ``APPLY_PEND``, ``SWAP_PEND``, the bank
-  states and the live set), because the block can show a change one edge
-  later at the earliest and the specification fixes no edge for them;
 - record counters and ``REC_INFLIGHT`` near a pixel frame's record, whose
   making edge the model takes as the trigger time unless a test has measured
   it;

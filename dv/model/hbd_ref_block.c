@@ -497,7 +497,7 @@ static void run_injection(hbd_ref_t *r, uint64_t cycle) {
   int aborted = 0;
 
   r->inj = INJ_RAN;
-  ref_window_begin(r, WIN_INJECT, pre);
+  ref_window_begin(r, WIN_INJECT, cycle, pre);
   for (uint32_t f = 0; f < r->inj_req_frames && !aborted; f++) {
     ctx_t c;
     tile_t *tiles = (tile_t *)calloc((size_t)r->inj_req_tiles, sizeof(tile_t));
@@ -621,7 +621,7 @@ static void frame_accept(hbd_ref_t *r, uint64_t cycle) {
   uint32_t pre[WINDOW_REGS];
 
   beat_event(r, cycle, K_ACCEPTED, -1);
-  ref_window_begin(r, WIN_PIXEL, pre);
+  ref_window_begin(r, WIN_PIXEL, cycle, pre);
   ref_decide(r, c, r->tile, cycle);
   ref_window_end(r, WIN_PIXEL, pre, ref_decision_until(r, cycle));
   if (c->hist_reset) {
@@ -717,6 +717,7 @@ static void beat(hbd_ref_t *r, uint64_t cycle, uint64_t tdata, int tuser, int tl
     if (r->ing == ING_OPEN) frame_discard(r, K_MISSING, cycle);
     if (r->inj != INJ_IDLE) {
       r->frame_num++;
+      if (r->capture) r->capture->frames++;
       beat_event(r, cycle, K_INJ_DROP, -1);
       r->ing = ING_DROP;
       r->inj_drops++;
@@ -761,8 +762,21 @@ static void beat(hbd_ref_t *r, uint64_t cycle, uint64_t tdata, int tuser, int tl
   try_start_injection(r, cycle);
 }
 
+/* A beat that can start or end a frame opens a short window for what it
+   changes at once. */
 void hbd_ref_beat(hbd_ref_t *r, uint64_t cycle, uint64_t tdata, int tuser, int tlast) {
-  beat(r, cycle, tdata, tuser, tlast);
+  int last_beat = (int)(r->fctx.set[C_FRAME_W] / 4) - 1;
+  int ends = tuser || tlast || (r->ing == ING_OPEN && r->beat == last_beat);
+
+  if (ends && cycle >= r->beats_from) {
+    uint32_t pre[WINDOW_REGS];
+
+    ref_window_begin(r, WIN_BEAT, cycle, pre);
+    beat(r, cycle, tdata, tuser, tlast);
+    ref_window_end(r, WIN_BEAT, pre, ref_beat_until(cycle));
+  } else {
+    beat(r, cycle, tdata, tuser, tlast);
+  }
   ref_scrub_track(r);
 }
 

@@ -139,9 +139,10 @@ typedef struct {
 #define WINDOW_REGS 22
 
 /* Register effects the model makes at once but the block makes at edges the
-   specification leaves open: a pixel frame's decision up to its trigger time,
-   and a whole injection until its end is reported. */
-typedef struct {
+   specification leaves open: a frame's start or end at a pixel beat for a
+   few edges, a pixel frame's decision up to its trigger time, and a whole
+   injection until its end is reported. */
+typedef struct window {
   int open;
   uint64_t until;      /* last edge at which an effect can still be missing */
   uint32_t cnt[K_COUNTERS];   /* counts made at once */
@@ -151,9 +152,10 @@ typedef struct {
   uint32_t frames;     /* frame numbers taken */
   int records;         /* records made at once, so REC_BUSY and REC_INFLIGHT are open */
   int inj_id;
+  struct window *outer;   /* window that took the counts before this one */
 } window_t;
 
-enum { WIN_PIXEL, WIN_INJECT, WINDOWS };
+enum { WIN_BEAT, WIN_PIXEL, WIN_INJECT, WINDOWS };
 
 /* Read view of the APB read in progress */
 typedef struct {
@@ -288,13 +290,14 @@ void ref_count(hbd_ref_t *r, int counter);
 void ref_event(hbd_ref_t *r, uint64_t edge, int counter, int bit);
 
 /* hbd_ref_view.c */
-void ref_window_begin(hbd_ref_t *r, int which, uint32_t pre[WINDOW_REGS]);
+void ref_window_begin(hbd_ref_t *r, int which, uint64_t cycle, uint32_t pre[WINDOW_REGS]);
 void ref_window_end(hbd_ref_t *r, int which, const uint32_t pre[WINDOW_REGS], uint64_t until);
 void ref_window_close(hbd_ref_t *r, int which);
 void ref_window_cleared(hbd_ref_t *r);
 window_t *ref_window_of(hbd_ref_t *r, int inj_id);
 void ref_command_seen(hbd_ref_t *r, uint64_t cycle);
 uint64_t ref_decision_until(const hbd_ref_t *r, uint64_t e0);
+uint64_t ref_beat_until(uint64_t cycle);
 
 /* hbd_ref_scrub.c */
 int ref_scrubbed(const bank_t *b);

@@ -6,6 +6,11 @@
    counted. The specification bounds the decision by the trigger time only. */
 #define DECISION_SLACK 4
 
+/* Edges from a pixel beat during which what it changes at once may still be
+   missing in the block. The specification fixes no such edge (IN_FRAME
+   changes within a few cycles of the beat). */
+#define BEAT_SLACK 4
+
 static const uint32_t window_reg[WINDOW_REGS] = {
     HBD_REG_STATUS,           HBD_REG_LOAD_STATUS,        HBD_REG_INJ_STATUS,
     HBD_REG_MODEL_ID0,        HBD_REG_MODEL_ID1,          HBD_LIVE(HBD_REG_FRAME_W),
@@ -30,15 +35,16 @@ static void window_regs(const hbd_ref_t *r, uint32_t v[WINDOW_REGS]) {
 }
 
 /* WINDOWS */
-void ref_window_begin(hbd_ref_t *r, int which, uint32_t pre[WINDOW_REGS]) {
+void ref_window_begin(hbd_ref_t *r, int which, uint64_t cycle, uint32_t pre[WINDOW_REGS]) {
   window_t *w = &r->win[which];
 
-  if (!w->open) {
+  if (!w->open || cycle > w->until) {
     memset(w, 0, sizeof(*w));
     w->open = 1;
   }
   w->until = UINT64_MAX;
   window_regs(r, pre);
+  w->outer = r->capture;
   r->capture = w;
 }
 
@@ -53,7 +59,7 @@ void ref_window_end(hbd_ref_t *r, int which, const uint32_t pre[WINDOW_REGS], ui
     w->records = 1;
     w->inj_id = r->inj_id;
   }
-  r->capture = NULL;
+  r->capture = w->outer;
 }
 
 void ref_window_close(hbd_ref_t *r, int which) { r->win[which].open = 0; }
@@ -206,3 +212,5 @@ int hbd_ref_read_expect(const hbd_ref_t *r, uint32_t *value, uint32_t *mask, uin
 uint64_t ref_decision_until(const hbd_ref_t *r, uint64_t e0) {
   return e0 + r->latency + DECISION_SLACK;
 }
+
+uint64_t ref_beat_until(uint64_t cycle) { return cycle + BEAT_SLACK - 1; }

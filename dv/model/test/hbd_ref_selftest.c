@@ -1352,6 +1352,17 @@ static void test_read_view(void) {
   CHECK_EQ(m, 0xFFFFFFFFu);
   CHECK_EQ(view(r, 200, HBD_REG_STATUS, &m, NULL, NULL) >> HBD_STAT_INJ_ACTIVE & 1, 0);
   CHECK_EQ(m >> HBD_STAT_INJ_ACTIVE & 1, 1);
+
+  /* a tuser beat leaves FRAME_NUM and IN_FRAME open for four edges */
+  hbd_ref_beat(r, 300, 0, 1, 0);
+  view(r, 303, HBD_REG_FRAME_NUM, &m, &lo, &hi);
+  CHECK(m == 0 && lo == 2 && hi == 3, "FRAME_NUM after a tuser beat: mask %x, %u to %u", m, lo, hi);
+  view(r, 303, HBD_REG_STATUS, &m, NULL, NULL);
+  CHECK_EQ(m >> HBD_STAT_IN_FRAME & 1, 0);
+  CHECK_EQ(view(r, 304, HBD_REG_FRAME_NUM, &m, NULL, NULL), 3);
+  CHECK_EQ(m, 0xFFFFFFFFu);
+  CHECK_EQ(view(r, 304, HBD_REG_STATUS, &m, NULL, NULL) >> HBD_STAT_IN_FRAME & 1, 1);
+  CHECK_EQ(m >> HBD_STAT_IN_FRAME & 1, 1);
   CHECK_EQ(hbd_ref_warnings(r), 0);
   hbd_ref_free(r);
 }

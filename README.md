@@ -168,7 +168,7 @@ probe or by reasoning, with the document that explains it.
 - The log2 tie rule is checked only in the feature unit test, and the 2^-32 bound is measured, not proved (verification notes, Features).
 - A threshold below -2^(23-F) is stored as -2^23, which ground tools must not produce (specification, Model image).
 - The model bounds the scrubber instead of timing it, so `scrub` would miss an uncounted scrub correction (verification notes, Reference model).
-- STATUS and the counters are bounded rather than predicted around a pixel decision and during an injection, and load-end polls and reads just after a pixel beat of what the beat changes are not compared with the model (verification notes, Reference model).
+- STATUS and the counters are bounded rather than predicted for a few edges after a frame starts or ends, around a pixel decision and during an injection, and polls for the end of a load are not compared with the model (verification notes, Reference model).
 - Ten rules of the specification are still checked by no top-level test (verification notes, Top-level rules).
 - Several tests rely on a timing measured at the ports repeating on a second run (verification notes, Timing that tests measure on a repeat).
 - Reset inside an APB access and a release just before an edge are not tested (verification notes, Errors and resets).
