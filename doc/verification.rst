@@ -587,7 +587,7 @@ coverage (``TB_COVERAGE=1``, see the code coverage notes), and that model
 leaves the testbench's own code uninstrumented. The unit half of the coverage
 flow runs beside them as ``coverage_units``, and the coverage report follows
 both sets. The chain that bounds the run is therefore the default set's
-coverage build, its 71 tests and the report. The four top-level parts start
+coverage build, its tests and the report. The four top-level parts start
 first, together with the unit coverage, the mutants and the first unit tests.
 
 Before this arrangement, the last full run took 2,857 s on the loaded machine
@@ -692,20 +692,20 @@ small build's 328 s of cold (``__Slow``) code, against 26 s for all cold code
 without coverage. Grouping cannot split that file, so it bounds the coverage
 build at any ``TB_JOBS``.
 
-We have not run ``make ci`` as a whole since this change, so its wall time
-is an estimate. Sharing the two sets removes the plain default and small
-builds (512 s of CPU measured at the small build, about 650 s expected at the
-default build from the old run's build times), their plain simulations
-(1,222 s) and the instrumentation of the testbench (about 220 s of compile at
-the small build), which is 45 to 50 of the 208 CPU minutes. The rest is
-bounded by about 20 minutes on 8 cores. The default chain alone needs about
-12 minutes on four free cores (verilation, a build bounded by its largest
-compile of about 320 s, then 1,021 s of simulation on four jobs and the
-report). The mutants are now the longest part that starts at once with few
-jobs (1,863 s on three jobs in the old run, at a load average of about 20).
-We therefore expect ``make ci`` to take 25 to 30 minutes on 8 free cores,
-with the mutants most likely the last part to finish, and longer on the
-shared machine in proportion to its load.
+Sharing the two sets removes the plain default and small builds (512 s of
+CPU measured at the small build, about 650 s expected at the default build
+from the old run's build times), their plain simulations (1,222 s) and the
+instrumentation of the testbench (about 220 s of compile at the small
+build), which is 45 to 50 of the 208 CPU minutes.
+
+``.ci/run`` on a clean clone with an empty HOME then took 1,622 s (27
+minutes) of wall time and 168 minutes of user CPU, on a machine that ran
+layouts for its first 10 minutes and nothing else after them. Every part
+passed (8,302,208 checks, 73 top-level tests each at the default and small
+builds, 5 middle, 6 large, 49 formal tasks). The default set was the last
+part to finish, at 1,595 s, followed by the small set (1,493 s), the mutants
+(1,199 s) and the unit half of coverage (1,123 s). The middle and large sets
+took 795 s and 830 s and the formal tasks 223 s.
 
 The four top-level parts still compile side by side at four jobs each. At
 ``TB_JOBS=2`` the largest compile held 1.5 GB, so a machine whose memory is

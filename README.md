@@ -82,7 +82,7 @@ TREES / LANES, so the large build's L is above it.
 The test command is `make ci`. `.ci/run` calls it after it installs ccache
 and the Python packages of `dv/requirements.txt` (NumPy, onnx and
 onnxruntime), the latter into a virtual environment in `build/venv`.
-Verilator 5.052, slang, Yosys with read_slang and SymbiYosys must be on
+Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Yices and Bitwuzla must be on
 PATH, and a missing one fails the run. `make ci` runs every part below to
 its end and closes with one `N passed, M failed` line:
 
@@ -131,7 +131,7 @@ development machine.
 | scrub pass time | 2 x W x SCRUB_INT cycles at intervals 1, 2 and 8 | one word every SCRUB_INT cycles | `make test` (model_store) |
 | code coverage | 100.0 % of 3,520 lines and 99.95 % of 2,075 branches (1 not reached), 13 exclusions with reasons, every cover point hit | 90 % of lines and of branches | `make coverage` |
 | mutation campaign | 29 of 30 killed, 1 proved equivalent (m14), none survived or waived | a survivor gets a test or a proof, at most two waived | `make mutants` |
-| `make ci` wall time | 48 minutes (2,857 s) before the default and small top-level sets were shared with coverage, on a clean clone with an empty HOME, on a machine shared with an accuracy run, a gate-level run and layouts (load average about 20); 8,300,078 checks passed, 71 top-level tests each at the default and small builds, 5 middle, 6 large, 32 formal tasks | about 30 minutes | `.ci/run` |
+| `make ci` wall time | 27 minutes (1,622 s) on a clean clone with an empty HOME, 168 minutes of user CPU; 8,302,208 checks passed, 73 top-level tests each at the default and small builds, 5 middle, 6 large, 49 formal tasks | about 30 minutes | `.ci/run` |
 
 ## Layout
 
@@ -148,19 +148,20 @@ negative at WC or BC. The figures of every run are in `doc/physical.rst`
 
 | unit | build | state |
 |---|---|---|
-| crc32, rst_sync, axi_rd, ingress, recorder, trigger, injector, regs, model_store, moments_beat, moments_seg, moments_acc, moments_mul, history, mul_34x52, mul_43x43, features_adder | default | signed off |
-| log2, div, features_flux, ensemble | default | not finished |
+| crc32, rst_sync, axi_rd, ingress, recorder, trigger, injector, regs, model_store, moments_beat, moments_seg, moments_acc, moments_mul, history, mul_34x52, mul_43x43, features_adder, log2, features_flux | default | signed off |
+| div, ensemble | default | global routing done, detailed routing not run |
 | tree_lane | default | missed after three runs |
 | scorer_small | small | not finished |
 | scorer_lane (four lanes of the default shape) | reduced | not finished |
-| moments_small, features_small | small | not finished |
+| moments_small | small | global routing done, detailed routing not run |
+| features_small | small | not finished |
 
 ## Known issues
 
 Each item is a missed target, an open check or a weakness found by a test, a
 probe or by reasoning, with the document that explains it.
 
-- Not every unit is laid out and signed off, so release 1.0 is not claimed (physical implementation, Results).
+- Release 1.0 is not claimed: seven layout units are not signed off, and `make synth`, `make gates` and `make accuracy` were not run at a release commit (physical implementation, Results).
 - The tree lane misses layout after three runs, the last in global routing with 34 overflowed edges (physical implementation, Results).
 - Decision agreement is 99.940 % against a 99.9 % target, a thin margin (verification notes, Accuracy).
 - The default build's lane array and its 16-lane fan-outs are timed only before placement (physical implementation, Timing limits).
@@ -181,7 +182,6 @@ probe or by reasoning, with the document that explains it.
 - A reset of the block alone with read bursts outstanding stalls a slave that was not reset with it (verification notes, Errors and resets).
 - The injector's 24-frame bound is proved only in part, and the lane and feature FIFO bounds are proved only at the small, default and a four-slot build, with the feature queue's bound assumed (verification notes, Formal proofs).
 - The trigger's pulse witness and the model store's RETIRING wait are searched at reduced sizes (verification notes, Formal proofs).
-- `make ci` took 48 minutes on the loaded machine against about 30 before its top-level sets were shared with coverage, and the shared flow, expected at 25 to 30 minutes on 8 free cores, has not run as a whole (verification notes, CI run time).
 - The top-level runs are about 1.5 times slower than on the earlier C++ testbench (verification notes, Top-level testbench).
 - The four top-level builds of `make ci` compile side by side, so on a machine short of memory the kernel can kill a compile, which fails its part (verification notes, CI run time).
 - The top-level env relies on Verilator's order of processes within one edge (verification notes, Top-level testbench).
