@@ -662,16 +662,17 @@ detailed routing held another 12 GB of the machine's 24 GB. In an earlier
 run it was stopped as detailed routing began, for the same reason.
 
 The detailed router holds 3.5 to 5 GB even for the 12,000-cell units
-(``regs``, ``model_store``, ``recorder``), and 9 to 10 GB for ``log2`` and
+(``regs``, ``model_store``, ``recorder``), and about 10 GB for ``log2`` and
 ``features_flux``. ``history`` was stopped by the out-of-memory killer in
 its first detailed-routing pass at 3 GB and finished when started again
 from its global-routing database.
 
 ``log2`` (22,205 cells after synthesis) and ``features_flux`` (27,564)
 finished from the global-routing databases of an earlier run at the same
-RTL, side by side with three threads each. Detailed routing took about
-3 hours for each and five passes (13,159 and 13,388 violations after the
-first, 194 and 1 after the fourth), with peaks of 8.5 GB and 10.1 GB.
+RTL, side by side with three threads each. Detailed routing took 2 h 51 min
+and 2 h 49 min and eight passes (13,159 and 13,388 violations after the
+first, 194 and 233 after the fourth, none after the eighth), with peaks of
+9.6 GB and 10.3 GB.
 
 ``div`` (40,871 cells), ``ensemble`` (30,267) and ``moments_small``
 (``hbd_moments`` whole at the small build, 37,209 cells) have finished
