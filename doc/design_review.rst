@@ -75,7 +75,7 @@ its ``make test-<unit>`` target, and ``make formal`` runs the proofs under
      - History at 576 entries of about 180 bits does not fit one macro, and its reads must fit the 16-cycle interval. Node levels 0 and 1 in flops would be about 60,000 flops.
      - low
      - History kept in one 576-word single-port RAM that is read eight times and written once in each 16-cycle interval, and tiled by the RAM wrapper onto register-file macros. Levels 0 and 1 on the fakeram 32x46 and 64x20 macros.
-     - ``make synth`` at main dc02815 (the full default build synthesizes with the flow's stock 4,096-bit memory limit, with 341 macros and every path positive before placement). ``make synth-units`` at the current RTL counts the same 341 macros in the scorer, the feature engine and the recorder, with every path positive.
+     - ``make synth`` at main a2c80a5 (the full default build synthesizes with the flow's stock 4,096-bit memory limit, with 341 macros and every path positive before placement at WC and BC). ``make synth-units`` at the same RTL counts the same 341 macros in the scorer, the feature engine and the recorder, with every path positive.
    * - 12
      - Injection is requested while a pixel frame is on line 3, and line 4 is short. No tile has completed, so the frame emits no token, and an injector that waits for the last pixel frame's end token never starts. Every later pixel frame is then dropped.
      - high

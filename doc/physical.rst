@@ -2,8 +2,9 @@ Herberton-BDT physical implementation
 =====================================
 
 The block is laid out with the stock OpenROAD flow on ASAP7 at the 360 MHz
-core clock. The full default build had 518,470 cells and 341 macros when it
-was last synthesized (see Synthesis), which is far beyond what the flow routes on our machines, so we lay it out
+core clock. The full default build has 519,484 cells and 341 macros after
+synthesis (see Synthesis), which is far beyond what the flow routes on our
+machines, so we lay it out
 unit by unit. Every unit uses the same configuration (``syn/config.mk``) and
 the same constraints (``syn/constraint.sdc``), which put a 2,778 ps clock on
 ``clk`` and input and output delays of 30 % of the period on every other
@@ -184,23 +185,18 @@ not instantiate, and log2 at an input width of 36. The two multiplier rows
 and the log2 row are now at the widths of the feature engine
 (``syn/synth.mk``).
 
-``make synth`` on the full default build did not finish at main cc65724. The
-flow's synthesis was stopped by the kernel's out-of-memory killer after
-85 minutes, in its first ABC mapping pass, which maps the flattened
-``hbd_top`` logic before the 16 lane modules. Yosys held 1.4 GB, and two
-detailed-routing runs of other layouts held about 18 GB of the machine's
-24 GB. The run left no netlist and no timing line, and the target failed.
-That pass alone had run for more than 70 minutes, so a second run could not
-finish within the working session and was not started.
+``make synth`` on the full default build at main a2c80a5, whose RTL is that
+of the unit rows above, gave 519,484 cells, 68,844 flops and 341 macros, with
+68,088 um² of cells and 131,591 um² of macros. The worst WC setup slack is
++558 ps and the worst BC setup slack +1,098 ps, with a TNS of 0 at both
+corners. The worst WC path runs from ``apb_paddr[10]`` to a counter register
+of ``hbd_regs``, a path from an input that carries the 30 % port delay. The
+synthesis step took 16 minutes and held 1.6 GB beside two layouts. An
+earlier attempt at the same RTL was stopped by the kernel's out-of-memory
+killer, while two detailed routers held most of the machine's memory.
 
-The last full-build figures are those of main dc02815, which predates the
-two release-review fixes: 518,470 cells, 68,843 flops and 341 macros with
-the flow's stock memory limit, and a worst WC setup slack of +459 ps
-(TNS 0) on the path from ``apb_paddr[5]`` to a counter register of
-``hbd_regs``. That run timed the WC corner only and gave no area. It took
-about 90 minutes on the loaded machine. Keeping the lane hierarchy had
-raised the full design from 470,416 cells in an earlier diagnostic run, and
-the cause was not analysed.
+Keeping the lane hierarchy had raised the full design from 470,416 cells in
+an earlier diagnostic run, and the cause was not analysed.
 
 Timing limits
 -------------

@@ -119,7 +119,7 @@ development machine.
 | two 4096 x 4096 frames | 128 of 128 decisions agree, every record and trigger equal to the model | | `dv/tb/run.sh default full4k` |
 | small-build netlist (264,797 cells) | control outputs known 64 cycles after reset from X, `apb_prdata` known in 24 reads, `main` 2,112 passed, 0 failed, as on the RTL | the RTL's result | `make gates` |
 | units synthesized alone, timed before placement at WC and BC (14 units) | every setup slack positive, TNS 0, least 615 ps at WC (`hbd_moments`) | no negative slack at 2,778 ps | `make synth-units` |
-| full default build synthesized and timed before placement | did not finish at the current RTL (stopped by the out-of-memory killer in technology mapping). At main dc02815: 518,470 cells, 68,843 flops, 341 macros, WC setup slack +459 ps | no negative slack at 2,778 ps | `make synth` |
+| full default build synthesized and timed before placement | 519,484 cells, 68,844 flops, 341 macros, setup slack +558 ps at WC and +1,098 ps at BC, TNS 0 | no negative slack at 2,778 ps | `make synth` |
 | log2 unit error | at most 0.293 x 2^-32 over 718,545 inputs | below 2^-32 | `make test` (log2) |
 | log2 features exact in the feature unit test | 100 % (default, small, large) | at least 99.9 % | `make test` (features) |
 | scores equal to onnxruntime on the block's features | every valid record | | `make test` (top_*: onnx) |
@@ -166,7 +166,6 @@ probe or by reasoning, with the document that explains it.
 - Decision agreement is 99.940 % against a 99.9 % target, a thin margin (verification notes, Accuracy).
 - The default build's lane array and its 16-lane fan-outs are timed only before placement (physical implementation, Timing limits).
 - Timing is shown at the default parameters only (physical implementation, Timing limits).
-- `make synth` did not finish at the current RTL, because the out-of-memory killer stopped it beside two layouts, so the full-build figures predate the release-review fixes and have no BC slack or area (physical implementation, Synthesis).
 - OpenSTA drops one fast-corner arc of the XOR, XNOR and half-adder cells, so BC figures are slightly optimistic (physical implementation, Fast-corner arcs).
 - The gate-level Verilator run is two-state and zero-delay and has no bound checkers (physical implementation, Gate level).
 - Coverage counts no continuous assignment, and the middle and large top-level sets are not in it (code coverage, What Verilator measures).
