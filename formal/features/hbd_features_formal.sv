@@ -6,6 +6,7 @@ module hbd_features_formal #(
     parameter TREES    = 64,
     parameter DEPTH    = 4,
     parameter CTRL_GAP = 79,
+    parameter RULES    = 0,
     parameter REACH    = 0
 ) (
     clk,
@@ -178,6 +179,196 @@ module hbd_features_formal #(
   always @* begin
     if (rst_n && REACH != 0) begin
       r_not_reached : assert (!fv_reached);
+    end
+  end
+
+  // OUTPUT STREAM RULES
+  // The scorer proof assumes the rules of hbd_stream_rules_formal on the
+  // feature stream, and with RULES they are proved here from the same rules
+  // on the moment stream. Those add one rule to the two above: a tile that
+  // follows control tokens comes one cycle later for each of them. The
+  // moments unit sends a frame's SOF just before its first tile and its EOF
+  // after its last, and the first tile closes at least T - 1 lines of W / 4
+  // beats after the frame starts (Geometry), so such a tile comes over 1,000
+  // cycles after the tile before it.
+  // The stage line keeps the input counters of the last FEAT_LAT cycles, so
+  // the induction can tie the output counters to those of the token that
+  // leaves.
+  localparam integer FEAT_LAT = T_OUT + 1;
+  localparam integer RULE_W = 3 * GAP_W + 2;
+  localparam integer CF_W = 2 + TILE_IDX_W + CTX_W;  // control FIFO word, kind on top
+
+  wire rules_in_ok;
+  wire rules_out_ok;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire rules_in_consistent;
+  wire rules_out_consistent;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [GAP_W-1:0] in_since_tile;
+  wire [GAP_W-1:0] in_since_ctrl;
+  wire [GAP_W-1:0] in_since_ctrl2;
+  wire [1:0] in_ctrls;
+  wire [GAP_W-1:0] out_since_tile;
+  wire [GAP_W-1:0] out_since_ctrl;
+  wire [GAP_W-1:0] out_since_ctrl2;
+  wire [1:0] out_ctrls;
+  wire ft_tile_out = ft_valid && ft_kind == TOK_TILE;
+  wire ft_ctrl_out = ft_valid && ft_kind != TOK_TILE;
+
+  hbd_stream_rules_formal #(
+      .TILE_GAP(TILE_GAP),
+      .CTRL_GAP(CTRL_GAP)
+  ) u_rules_in (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .valid      (mom_valid),
+      .tile       (!fv_ctrl),
+      .ok         (rules_in_ok),
+      .consistent (rules_in_consistent),
+      .since_tile (in_since_tile),
+      .since_ctrl (in_since_ctrl),
+      .since_ctrl2(in_since_ctrl2),
+      .ctrls      (in_ctrls)
+  );
+
+  hbd_stream_rules_formal #(
+      .TILE_GAP(TILE_GAP),
+      .CTRL_GAP(CTRL_GAP)
+  ) u_rules_out (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .valid      (ft_valid),
+      .tile       (ft_kind == TOK_TILE),
+      .ok         (rules_out_ok),
+      .consistent (rules_out_consistent),
+      .since_tile (out_since_tile),
+      .since_ctrl (out_since_ctrl),
+      .since_ctrl2(out_since_ctrl2),
+      .ctrls      (out_ctrls)
+  );
+
+  always @* begin
+    if (rst_n && RULES != 0) assume (rules_in_ok);
+  end
+
+  // Counter step and rule check of hbd_stream_rules_formal, on a packed
+  // {since_tile, since_ctrl, since_ctrl2, ctrls}
+  function automatic [RULE_W-1:0] rule_step(input [RULE_W-1:0] state, input tile, input ctrl);
+    reg [GAP_W-1:0] since_tile;
+    reg [GAP_W-1:0] since_ctrl;
+    reg [GAP_W-1:0] since_ctrl2;
+    reg [1:0] ctrls;
+    begin
+      {since_tile, since_ctrl, since_ctrl2, ctrls} = state;
+      if (ctrl) begin
+        since_ctrl2 = step(since_ctrl);
+        since_ctrl  = {{(GAP_W - 1) {1'b0}}, 1'b1};
+      end else begin
+        since_ctrl  = step(since_ctrl);
+        since_ctrl2 = step(since_ctrl2);
+      end
+      since_tile = tile ? {{(GAP_W - 1) {1'b0}}, 1'b1} : step(since_tile);
+      if (tile) ctrls = 2'd0;
+      else if (ctrl && ctrls != 2'd3) ctrls = ctrls + 2'd1;
+      rule_step = {since_tile, since_ctrl, since_ctrl2, ctrls};
+    end
+  endfunction
+
+  function automatic bit rule_ok(input [RULE_W-1:0] state, input tile, input ctrl);
+    reg [GAP_W-1:0] since_tile;
+    reg [GAP_W-1:0] since_ctrl;
+    reg [GAP_W-1:0] since_ctrl2;
+    reg [1:0] ctrls;
+    begin
+      {since_tile, since_ctrl, since_ctrl2, ctrls} = state;
+      rule_ok = !(tile && since_tile < TILE_GAP_C + {{(GAP_W - 2) {1'b0}}, ctrls})
+          && !(ctrl && since_ctrl2 < CTRL_GAP_C);
+    end
+  endfunction
+
+  localparam [RULE_W-1:0] RULE_RESET = {GAP_TOP, GAP_TOP, GAP_TOP, 2'd0};
+
+  wire [RULE_W-1:0] rule_now = {in_since_tile, in_since_ctrl, in_since_ctrl2, in_ctrls};
+  wire [RULE_W-1:0] rule_out = {out_since_tile, out_since_ctrl, out_since_ctrl2, out_ctrls};
+
+  reg [RULE_W-1:0] fv_stage_q[1:FEAT_LAT];  // input counters k cycles ago
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fv_stage_q[1] <= RULE_RESET;
+    end else begin
+      fv_stage_q[1] <= rule_now;
+    end
+  end
+
+  genvar stage;
+  generate
+    for (stage = 2; stage <= FEAT_LAT; stage = stage + 1) begin : g_stage
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fv_stage_q[stage] <= RULE_RESET;
+        end else begin
+          fv_stage_q[stage] <= fv_stage_q[stage-1];
+        end
+      end
+    end
+  endgenerate
+
+  // Token that entered k cycles ago, from the age lines and, for the one
+  // that leaves, from the output register
+  reg fv_stage_tile[1:FEAT_LAT];
+  reg fv_stage_ctrl[1:FEAT_LAT];
+  reg fv_rules_ok;
+  reg fv_kinds_ok;
+  integer fv_at;
+
+  always @* begin
+    for (fv_at = 1; fv_at <= T_OUT; fv_at = fv_at + 1) begin
+      fv_stage_tile[fv_at] = u_dut.tile_age_q[fv_at];
+      fv_stage_ctrl[fv_at] = u_dut.ctrl_age_q[fv_at];
+    end
+    fv_stage_tile[FEAT_LAT] = ft_tile_out;
+    fv_stage_ctrl[FEAT_LAT] = ft_ctrl_out;
+
+    fv_rules_ok = (rule_out == fv_stage_q[FEAT_LAT])
+        && (rule_now == rule_step(fv_stage_q[1], fv_stage_tile[1], fv_stage_ctrl[1]));
+    fv_kinds_ok = 1'b1;
+    for (fv_at = 1; fv_at <= FEAT_LAT; fv_at = fv_at + 1) begin
+      if (!rule_ok(fv_stage_q[fv_at], fv_stage_tile[fv_at], fv_stage_ctrl[fv_at]))
+        fv_rules_ok = 1'b0;
+      if (fv_stage_tile[fv_at] && fv_stage_ctrl[fv_at]) fv_kinds_ok = 1'b0;
+      if (fv_at > 1 && fv_stage_q[fv_at-1] != rule_step(
+              fv_stage_q[fv_at], fv_stage_tile[fv_at], fv_stage_ctrl[fv_at]
+          ))
+        fv_rules_ok = 1'b0;
+    end
+
+    // Control tokens waiting in the FIFO are SOF or EOF
+    if (u_dut.u_ctrl_fifo.g_flop.wr_ptr_q
+        != (u_dut.u_ctrl_fifo.g_flop.rd_ptr_q ^ (u_dut.ctrl_fifo_count == 1)))
+      fv_kinds_ok = 1'b0;
+    if (u_dut.ctrl_fifo_count != 0
+        && u_dut.u_ctrl_fifo.g_flop.mem[u_dut.u_ctrl_fifo.g_flop.rd_ptr_q][CF_W-1-:2] == TOK_TILE)
+      fv_kinds_ok = 1'b0;
+    if (u_dut.ctrl_fifo_count == 2
+        && u_dut.u_ctrl_fifo.g_flop.mem[!u_dut.u_ctrl_fifo.g_flop.rd_ptr_q][CF_W-1-:2] == TOK_TILE)
+      fv_kinds_ok = 1'b0;
+  end
+
+  always @* begin
+    if (rst_n && RULES != 0 && REACH == 0) begin
+      a_ft_rules : assert (rules_out_ok);
+      h_rules : assert (fv_rules_ok);
+      h_kinds : assert (fv_kinds_ok);
+    end
+  end
+
+  // The rules are tight at the output: a tile leaves exactly TILE_GAP plus
+  // one cycle per control token after the tile before it.
+  always @* begin
+    if (rst_n && RULES != 0 && REACH == 3) begin
+      r_tight : assert (!(ft_tile_out && out_ctrls == 2'd2
+          && out_since_tile == TILE_GAP_C + 7'd2));
     end
   end
 

@@ -6,6 +6,7 @@ module hbd_scorer_formal #(
     parameter TREES    = 64,
     parameter DEPTH    = 4,
     parameter CTX_PEAK = 1,
+    parameter ROOM     = 0,
     parameter REACH    = 0
 ) (
     clk,
@@ -162,6 +163,35 @@ module hbd_scorer_formal #(
 
   always @(posedge clk) fv_first_q <= 1'b0;
 
+  // FEATURE STREAM RULES
+  localparam integer RULE_GAP_W = 7;
+  localparam integer CTRL_GAP = 79;  // the feature engine's latency, as in formal/features
+
+  wire rules_ok;
+  wire rules_consistent;
+  wire [RULE_GAP_W-1:0] rules_since_tile;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RULE_GAP_W-1:0] rules_since_ctrl;
+  wire [RULE_GAP_W-1:0] rules_since_ctrl2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] rules_ctrls;
+
+  hbd_stream_rules_formal #(
+      .TILE_GAP(TILE_GAP),
+      .CTRL_GAP(CTRL_GAP)
+  ) u_rules (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .valid      (ft_valid),
+      .tile       (fv_kind == TOK_TILE),
+      .ok         (rules_ok),
+      .consistent (rules_consistent),
+      .since_tile (rules_since_tile),
+      .since_ctrl (rules_since_ctrl),
+      .since_ctrl2(rules_since_ctrl2),
+      .ctrls      (rules_ctrls)
+  );
+
   // ENVIRONMENT RULES
   reg fv_held_q;  // an injected token was offered and not taken
   reg [1:0] fv_held_kind_q;
@@ -197,10 +227,11 @@ module hbd_scorer_formal #(
       // The injector holds a token until it is taken.
       if (fv_held_q) assume (inj_valid && fv_kind == fv_held_kind_q);
 
-      // The feature stream has no flow control and never meets a full
-      // queue. That bound rests on the band structure of the pixel path. It
-      // is asserted in simulation (a_ft_room) and assumed here.
-      if (ft_valid) assume (u_dut.q_in_ready);
+      // The feature stream has no flow control. With ROOM the stream keeps
+      // the rules that formal/features proves at the feature engine's output,
+      // and the room is asserted below. Otherwise the room is assumed.
+      if (ft_valid && ROOM == 0) assume (u_dut.q_in_ready);
+      if (ft_valid && ROOM != 0) assume (rules_ok);
     end
   end
 
@@ -223,6 +254,12 @@ module hbd_scorer_formal #(
            u_dut.sc_tag_s[3*fv_level+2][u_dut.TAG_TILE_LSB+:TILE_IDX_W])) begin
         fv_vec_match = 1'b0;
       end
+    end
+  end
+
+  always @* begin
+    if (rst_n && REACH == 0 && ROOM != 0) begin
+      a_ft_room : assert (!ft_valid || u_dut.q_in_ready);
     end
   end
 
@@ -564,9 +601,49 @@ module hbd_scorer_formal #(
     end
   end
 
+  // QUEUE WORK
+  // Issue cycles left in the queue: SLOTS for each tile, less the slots of
+  // the head already issued, and one for each control token. One is done in
+  // every cycle in which the queue holds a token. While the feature stream
+  // feeds the queue, a tile arrives with at most one cycle left, the last
+  // slot of the tile before it. This needs SLOTS no larger than TILE_GAP.
+  localparam integer WORK_W = $clog2(QD * SLOTS + 1) + 1;
+  localparam [WORK_W-1:0] SLOTS_C = SLOTS[WORK_W-1:0];
+  localparam [WORK_W-1:0] TILE_GAP_WORK = TILE_GAP[WORK_W-1:0];
+
+  reg [WORK_W-1:0] fv_work;
+  reg [WORK_W-1:0] fv_work_top;
+  reg [WORK_W-1:0] fv_wait;  // cycles until the next tile may arrive
+  integer fv_entry;
+
+  always @* begin
+    fv_work = {WORK_W{1'b0}};
+    for (fv_entry = 0; fv_entry < QD; fv_entry = fv_entry + 1) begin
+      if (fv_entry < fv_ref_count_q) begin
+        fv_work = fv_work + ((fv_ref_kind_q[fv_entry] == TOK_TILE) ? SLOTS_C :
+            {{(WORK_W - 1) {1'b0}}, 1'b1});
+      end
+    end
+    if (u_dut.sc_issue_slot_q) fv_work = fv_work - {{(WORK_W - SLOT_W) {1'b0}}, u_dut.sc_slot_q};
+
+    fv_wait = TILE_GAP_WORK + {{(WORK_W - 2) {1'b0}}, rules_ctrls};
+    if ({{(WORK_W - RULE_GAP_W) {1'b0}}, rules_since_tile} >= fv_wait) fv_wait = {WORK_W{1'b0}};
+    else fv_wait = fv_wait - {{(WORK_W - RULE_GAP_W) {1'b0}}, rules_since_tile};
+    fv_work_top = fv_wait + {{(WORK_W - 1) {1'b0}}, 1'b1};
+  end
+
+  always @* begin
+    if (rst_n && REACH == 0 && ROOM != 0) begin
+      h_rules : assert (rules_consistent);
+      h_work : assert (fv_src_inj_q || fv_work <= fv_work_top);
+    end
+  end
+
   // REACHABILITY
-  // The context FIFO reaches its fullest level, and two tiles pass the leaf
-  // group back to back.
+  // The context FIFO reaches its fullest level, two tiles pass the leaf
+  // group back to back, and a tile from the feature stream arrives after an
+  // EOF and a SOF in the cycle in which the tile before it issues its last
+  // slot.
   reg fv_reached;
 
   always @* begin
@@ -575,6 +652,9 @@ module hbd_scorer_formal #(
       2:
       fv_reached = u_dut.sc_job_s[STAGES-2] && fv_first_at[STAGES-2] && u_dut.sc_job_s[STAGES-1]
           && (fv_tag_id[STAGES-1] != fv_tag_id[STAGES-2]);
+      3:
+      fv_reached = ft_valid && fv_kind == TOK_TILE && rules_ctrls == 2'd2
+          && fv_work == {{(WORK_W - 1) {1'b0}}, 1'b1};
       default: fv_reached = 1'b0;
     endcase
   end

@@ -2,10 +2,13 @@
 prove_small proof
 prove_default proof
 prove_slots4 proof
-reach_ctx_small reach
-reach_ctx_default reach
-reach_tiles_small reach
-reach_ctx_slots4 reach
+reach_ctx_small reach near
+reach_ctx_default reach near
+reach_tiles_small reach near
+reach_ctx_slots4 reach near
+room_small proof
+room_default proof
+reach_room_small reach far
 
 [options]
 # k-induction closes at depth 1 with the harness invariants, so the proofs
@@ -21,7 +24,8 @@ reach_ctx_slots4 reach
 proof: mode prove
 proof: depth 1
 reach: mode bmc
-reach: depth 40
+near: depth 40
+far: depth 120
 reach: expect fail
 timeout 300
 
@@ -30,13 +34,16 @@ proof: smtbmc bitwuzla
 reach: abc bmc3
 
 [script]
-prove_small: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=4 -G TREES=64 -G DEPTH=4 --blackboxed-module hbd_tree_lane --top hbd_scorer_formal hbd_scorer_formal.sv hbd_scorer.v hbd_tree_lane.v hbd_lane_level.v hbd_lane_leaf.v hbd_fifo.v hbd_ram_1r1w.v hbd_ram_sp.v hbd_secded_dec.v
-prove_default: read_slang -I . -G PIXEL_W=16 -G TILE_MAX=512 -G LANES=16 -G TREES=256 -G DEPTH=6 -G CTX_PEAK=2 --blackboxed-module hbd_tree_lane --top hbd_scorer_formal hbd_scorer_formal.sv hbd_scorer.v hbd_tree_lane.v hbd_lane_level.v hbd_lane_leaf.v hbd_fifo.v hbd_ram_1r1w.v hbd_ram_sp.v hbd_secded_dec.v
-prove_slots4: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=16 -G TREES=64 -G DEPTH=4 -G CTX_PEAK=3 --blackboxed-module hbd_tree_lane --top hbd_scorer_formal hbd_scorer_formal.sv hbd_scorer.v hbd_tree_lane.v hbd_lane_level.v hbd_lane_leaf.v hbd_fifo.v hbd_ram_1r1w.v hbd_ram_sp.v hbd_secded_dec.v
-reach_ctx_small: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=4 -G TREES=64 -G DEPTH=4 -G REACH=1 --blackboxed-module hbd_tree_lane --top hbd_scorer_formal hbd_scorer_formal.sv hbd_scorer.v hbd_tree_lane.v hbd_lane_level.v hbd_lane_leaf.v hbd_fifo.v hbd_ram_1r1w.v hbd_ram_sp.v hbd_secded_dec.v
-reach_ctx_default: read_slang -I . -G PIXEL_W=16 -G TILE_MAX=512 -G LANES=16 -G TREES=256 -G DEPTH=6 -G CTX_PEAK=2 -G REACH=1 --blackboxed-module hbd_tree_lane --top hbd_scorer_formal hbd_scorer_formal.sv hbd_scorer.v hbd_tree_lane.v hbd_lane_level.v hbd_lane_leaf.v hbd_fifo.v hbd_ram_1r1w.v hbd_ram_sp.v hbd_secded_dec.v
-reach_tiles_small: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=4 -G TREES=64 -G DEPTH=4 -G REACH=2 --blackboxed-module hbd_tree_lane --top hbd_scorer_formal hbd_scorer_formal.sv hbd_scorer.v hbd_tree_lane.v hbd_lane_level.v hbd_lane_leaf.v hbd_fifo.v hbd_ram_1r1w.v hbd_ram_sp.v hbd_secded_dec.v
-reach_ctx_slots4: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=16 -G TREES=64 -G DEPTH=4 -G CTX_PEAK=2 -G REACH=1 --blackboxed-module hbd_tree_lane --top hbd_scorer_formal hbd_scorer_formal.sv hbd_scorer.v hbd_tree_lane.v hbd_lane_level.v hbd_lane_leaf.v hbd_fifo.v hbd_ram_1r1w.v hbd_ram_sp.v hbd_secded_dec.v
+prove_small: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=4 -G TREES=64 -G DEPTH=4 --blackboxed-module hbd_tree_lane --top hbd_scorer_formal hbd_scorer_formal.sv hbd_stream_rules_formal.sv hbd_scorer.v hbd_tree_lane.v hbd_lane_level.v hbd_lane_leaf.v hbd_fifo.v hbd_ram_1r1w.v hbd_ram_sp.v hbd_secded_dec.v
+prove_default: read_slang -I . -G PIXEL_W=16 -G TILE_MAX=512 -G LANES=16 -G TREES=256 -G DEPTH=6 -G CTX_PEAK=2 --blackboxed-module hbd_tree_lane --top hbd_scorer_formal hbd_scorer_formal.sv hbd_stream_rules_formal.sv hbd_scorer.v hbd_tree_lane.v hbd_lane_level.v hbd_lane_leaf.v hbd_fifo.v hbd_ram_1r1w.v hbd_ram_sp.v hbd_secded_dec.v
+prove_slots4: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=16 -G TREES=64 -G DEPTH=4 -G CTX_PEAK=3 --blackboxed-module hbd_tree_lane --top hbd_scorer_formal hbd_scorer_formal.sv hbd_stream_rules_formal.sv hbd_scorer.v hbd_tree_lane.v hbd_lane_level.v hbd_lane_leaf.v hbd_fifo.v hbd_ram_1r1w.v hbd_ram_sp.v hbd_secded_dec.v
+reach_ctx_small: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=4 -G TREES=64 -G DEPTH=4 -G REACH=1 --blackboxed-module hbd_tree_lane --top hbd_scorer_formal hbd_scorer_formal.sv hbd_stream_rules_formal.sv hbd_scorer.v hbd_tree_lane.v hbd_lane_level.v hbd_lane_leaf.v hbd_fifo.v hbd_ram_1r1w.v hbd_ram_sp.v hbd_secded_dec.v
+reach_ctx_default: read_slang -I . -G PIXEL_W=16 -G TILE_MAX=512 -G LANES=16 -G TREES=256 -G DEPTH=6 -G CTX_PEAK=2 -G REACH=1 --blackboxed-module hbd_tree_lane --top hbd_scorer_formal hbd_scorer_formal.sv hbd_stream_rules_formal.sv hbd_scorer.v hbd_tree_lane.v hbd_lane_level.v hbd_lane_leaf.v hbd_fifo.v hbd_ram_1r1w.v hbd_ram_sp.v hbd_secded_dec.v
+reach_tiles_small: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=4 -G TREES=64 -G DEPTH=4 -G REACH=2 --blackboxed-module hbd_tree_lane --top hbd_scorer_formal hbd_scorer_formal.sv hbd_stream_rules_formal.sv hbd_scorer.v hbd_tree_lane.v hbd_lane_level.v hbd_lane_leaf.v hbd_fifo.v hbd_ram_1r1w.v hbd_ram_sp.v hbd_secded_dec.v
+reach_ctx_slots4: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=16 -G TREES=64 -G DEPTH=4 -G CTX_PEAK=2 -G REACH=1 --blackboxed-module hbd_tree_lane --top hbd_scorer_formal hbd_scorer_formal.sv hbd_stream_rules_formal.sv hbd_scorer.v hbd_tree_lane.v hbd_lane_level.v hbd_lane_leaf.v hbd_fifo.v hbd_ram_1r1w.v hbd_ram_sp.v hbd_secded_dec.v
+room_small: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=4 -G TREES=64 -G DEPTH=4 -G ROOM=1 --blackboxed-module hbd_tree_lane --top hbd_scorer_formal hbd_scorer_formal.sv hbd_stream_rules_formal.sv hbd_scorer.v hbd_tree_lane.v hbd_lane_level.v hbd_lane_leaf.v hbd_fifo.v hbd_ram_1r1w.v hbd_ram_sp.v hbd_secded_dec.v
+room_default: read_slang -I . -G PIXEL_W=16 -G TILE_MAX=512 -G LANES=16 -G TREES=256 -G DEPTH=6 -G CTX_PEAK=2 -G ROOM=1 --blackboxed-module hbd_tree_lane --top hbd_scorer_formal hbd_scorer_formal.sv hbd_stream_rules_formal.sv hbd_scorer.v hbd_tree_lane.v hbd_lane_level.v hbd_lane_leaf.v hbd_fifo.v hbd_ram_1r1w.v hbd_ram_sp.v hbd_secded_dec.v
+reach_room_small: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=4 -G TREES=64 -G DEPTH=4 -G ROOM=1 -G REACH=3 --blackboxed-module hbd_tree_lane --top hbd_scorer_formal hbd_scorer_formal.sv hbd_stream_rules_formal.sv hbd_scorer.v hbd_tree_lane.v hbd_lane_level.v hbd_lane_leaf.v hbd_fifo.v hbd_ram_1r1w.v hbd_ram_sp.v hbd_secded_dec.v
 prep -top hbd_scorer_formal
 delete t:hbd_tree_lane
 flatten
@@ -48,6 +55,7 @@ opt_clean
 
 [files]
 hbd_scorer_formal.sv
+../hbd_stream_rules_formal.sv
 ../../rtl/hbd_scorer.v
 ../../rtl/hbd_tree_lane.v
 ../../rtl/hbd_lane_level.v
