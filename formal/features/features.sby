@@ -13,7 +13,10 @@ reach_rules_small reach
 # full at step 3. reach_short_gap_small cuts the spacing rule to 78 cycles,
 # and the room check fails at step 79, when a third token arrives in the
 # cycle in which the first leaves. A token waits 78 cycles, so 100 steps hold
-# both witnesses.
+# both witnesses. The rules tasks also prove the stream rules at the output.
+# yices did not close their induction step within the task limit, and
+# bitwuzla does. reach_rules_small finds a tile that leaves exactly 18 cycles
+# after the tile before it, with an EOF and a SOF between them, at step 98.
 proof: mode prove
 proof: depth 4
 reach: mode bmc

@@ -5,6 +5,7 @@ module hbd_model_store_formal #(
     parameter LANES    = 4,
     parameter TREES    = 8,
     parameter DEPTH    = 2,
+    parameter FROM_INV = 0,
     parameter REACH    = 0
 ) (
     input clk,
@@ -152,12 +153,14 @@ module hbd_model_store_formal #(
   );
 
   // RESET
+  // With FROM_INV the task starts out of reset, in any state that meets the
+  // assertions below, which its script turns into assumptions.
   reg init_q = 1'b1;
 
   always @(posedge clk) init_q <= 1'b0;
 
   always @(*) begin
-    if (init_q)
+    if (init_q && FROM_INV == 0)
       assume (!rst_n);
       else assume (rst_n);
   end
@@ -484,12 +487,28 @@ module hbd_model_store_formal #(
   cover property (@(posedge clk) rst_n && |u_dut.ready_lost && sof_req && reg_swap_pend);
 
   // A load that waits for a RETIRING bank needs two full loads ahead of it,
-  // which cover mode is slow to get through. The reach task therefore asserts
-  // that it never happens and expects that assertion to fail, and its script
-  // drops every other assertion.
-  if (REACH != 0) begin : g_reach
+  // which cover mode is slow to get through from reset. The reach task
+  // therefore asserts that it never happens and expects that assertion to
+  // fail, and its script drops every other assertion.
+  if (REACH == 1) begin : g_reach
     r_no_load_waits_retiring :
     assert property (@(posedge clk) !(rst_n && ms_load_busy && load_bank_state == BANK_RETIRING));
+  end
+
+  // From a state that meets the invariants the same load is covered, with
+  // its start inside the trace.
+  reg load_started_q = 1'b0;
+  reg load_busy_q = 1'b1;
+
+  always @(posedge clk) begin
+    load_busy_q <= ms_load_busy;
+    if (ms_load_busy && !load_busy_q) load_started_q <= 1'b1;
+  end
+
+  if (REACH == 2) begin : g_retiring
+    c_load_waits_retiring :
+    cover property (@(posedge clk)
+        rst_n && load_started_q && ms_load_busy && load_bank_state == BANK_RETIRING);
   end
 
 endmodule

@@ -8,7 +8,7 @@ cd "$root/formal/model_store"
 
 passed=0
 failed=0
-for task in prove cover reach_retiring; do
+for task in prove cover reach_retiring cover_retiring; do
   # The reach task passes when its assertion fails, which sby reports as an
   # expected FAIL.
   want=PASS

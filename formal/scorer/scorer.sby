@@ -20,7 +20,11 @@ reach_room_small reach far
 # one-tile frame in the queue) and two tiles back to back at the leaf group
 # at step 33. At 4 slots (LANES 16, TREES 64) the proof bounds the context
 # FIFO at 3 and the reach task finds 2 at step 9. A search for 3 did not
-# end within the task limit.
+# end within the task limit. The room tasks replace the assumption that the
+# feature stream finds room in the queue with the stream rules that
+# formal/features proves, and assert the room. reach_room_small finds a tile
+# that arrives after an EOF and a SOF as the tile before it issues its last
+# slot, at step 81.
 proof: mode prove
 proof: depth 1
 reach: mode bmc

@@ -6,6 +6,7 @@ module hbd_trigger_formal #(
     parameter TREES    = 64,
     parameter DEPTH    = 4,
     parameter LATE_ENV = 0,
+    parameter FROM_INV = 0,
     parameter REACH    = 0
 ) (
     clk,
@@ -69,7 +70,10 @@ module hbd_trigger_formal #(
 
   // RESET AT START
   // The proof starts in reset. rst_n is free after that, so a reset may
-  // also fall in the middle of a frame or a pulse.
+  // also fall in the middle of a frame or a pulse. With FROM_INV a cover
+  // task starts instead from any state that meets the properties and
+  // invariants below, so that its witness need not sit through a whole
+  // latency first.
   /* verilator lint_off PROCASSINIT */  // proof-only registers start from their initial values
   reg fv_first_q = 1'b1;
   reg fv_timed_d = 1'b0;  // not reset, to see a reset fall inside a timed frame
@@ -79,7 +83,7 @@ module hbd_trigger_formal #(
   always @(posedge clk) fv_first_q <= 1'b0;
 
   always @* begin
-    if (fv_first_q) assume (!rst_n);
+    if (fv_first_q && FROM_INV == 0) assume (!rst_n);
   end
 
   // FRAME TRACKER
@@ -202,14 +206,20 @@ module hbd_trigger_formal #(
   end
 
   // PROPERTIES
+  wire p_rise_distance = !fv_pin_rise || (fv_since_q == SINCE_RISE);
+  wire p_late_report = (ev_trig_late == fv_late_q);
+  wire p_pin = (trigger_o == fv_pin);
+  wire p_event = (ev_trigger == fv_rise);
+  wire p_never_late = !ev_trig_late;
+
   always @* begin
     if (rst_n && REACH == 0) begin
-      a_rise_distance : assert (!fv_pin_rise || (fv_since_q == SINCE_RISE));
-      a_late_report : assert (ev_trig_late == fv_late_q);
-      a_pin : assert (trigger_o == fv_pin);
-      a_event : assert (ev_trigger == fv_rise);
+      a_rise_distance : assert (p_rise_distance);
+      a_late_report : assert (p_late_report);
+      a_pin : assert (p_pin);
+      a_event : assert (p_event);
       if (LATE_ENV == 0) begin
-        a_never_late : assert (!ev_trig_late);
+        a_never_late : assert (p_never_late);
       end
     end
   end
@@ -221,26 +231,50 @@ module hbd_trigger_formal #(
   wire fv_same_decision = (u_dut.trg_fire_q == fv_fire_q) && (u_dut.trg_width_q == fv_width_q);
   wire [7:0] fv_left = fv_pulse_width_q - 8'd1 - fv_age_q;  // pulse edges left after this one
 
+  wire [10:0] fv_inv = {
+    u_dut.trg_active_q == fv_timed,
+    u_dut.trg_frame_q == fv_frame_q,
+    !fv_timed || (u_dut.trg_count_q == SINCE_LAST - fv_since_q),
+    !fv_decided_q || !fv_fire_q || (fv_width_q != 8'd0),
+    !fv_timed || (u_dut.trg_decided_q == fv_decided_q),
+    u_dut.trg_late_q == fv_late_q,
+    !fv_on_q || ((fv_age_q <= fv_pulse_width_q) && (fv_pulse_width_q != 8'd0)),
+    u_dut.trg_decided_q == fv_decided_q,
+    !fv_decided_q || fv_same_decision,
+    fv_rise || (u_dut.trg_out_q == fv_pulse_on),
+    !fv_pulse_on || fv_rise || (u_dut.trg_left_q == fv_left)
+  };
+
   always @* begin
     if (rst_n && REACH == 0) begin
-      h_active : assert (u_dut.trg_active_q == fv_timed);
-      h_frame : assert (u_dut.trg_frame_q == fv_frame_q);
-      h_count : assert (!fv_timed || (u_dut.trg_count_q == SINCE_LAST - fv_since_q));
-      h_width : assert (!fv_decided_q || !fv_fire_q || (fv_width_q != 8'd0));
-      h_decided_timed : assert (!fv_timed || (u_dut.trg_decided_q == fv_decided_q));
-      h_late : assert (u_dut.trg_late_q == fv_late_q);
-      h_age : assert (!fv_on_q || ((fv_age_q <= fv_pulse_width_q) && (fv_pulse_width_q != 8'd0)));
-      h_decided : assert (u_dut.trg_decided_q == fv_decided_q);
-      h_decision : assert (!fv_decided_q || fv_same_decision);
-      h_out : assert (fv_rise || (u_dut.trg_out_q == fv_pulse_on));
-      h_left : assert (!fv_pulse_on || fv_rise || (u_dut.trg_left_q == fv_left));
+      h_active : assert (fv_inv[10]);
+      h_frame : assert (fv_inv[9]);
+      h_count : assert (fv_inv[8]);
+      h_width : assert (fv_inv[7]);
+      h_decided_timed : assert (fv_inv[6]);
+      h_late : assert (fv_inv[5]);
+      h_age : assert (fv_inv[4]);
+      h_decided : assert (fv_inv[3]);
+      h_decision : assert (fv_inv[2]);
+      h_out : assert (fv_inv[1]);
+      h_left : assert (fv_inv[0]);
     end
   end
 
+  wire fv_start_ok = rst_n && (&fv_inv) && p_rise_distance && p_late_report && p_pin && p_event
+      && (p_never_late || LATE_ENV != 0);
+
+  always @* begin
+    if (fv_first_q && FROM_INV != 0) assume (fv_start_ok);
+  end
+
   // REACHABILITY
-  // Cover mode does not get through the timer length here, so each group
-  // of events is asserted never to have happened all together, and the
-  // task expects that assertion to fail. The counterexample is the witness.
+  // From reset, cover mode does not get through the timer length, so each
+  // group of events is asserted never to have happened all together, and
+  // the task expects that assertion to fail. The counterexample is the
+  // witness. A FROM_INV task covers the same group instead. The pulse
+  // witness takes its rise and its end in order after the decision, because
+  // a start state may hold an older pulse.
   reg [3:0] fv_seen_now;
 
   always @(posedge clk) begin
@@ -252,8 +286,9 @@ module hbd_trigger_formal #(
     case (REACH)
       1: begin
         fv_seen_now[0] = rst_n && (fv_since_q == SINCE_LAST) && fv_pixel_dec && dec_trigger;
-        fv_seen_now[1] = rst_n && fv_pin_prev_q && !trigger_o && (fv_pulse_width_q >= 8'd3);
-        fv_seen_now[2] = 1'b1;
+        fv_seen_now[1] = rst_n && fv_seen_q[2] && fv_pin_prev_q && !trigger_o
+            && (fv_pulse_width_q >= 8'd3);
+        fv_seen_now[2] = rst_n && fv_seen_q[0] && fv_rise;
         fv_seen_now[3] = 1'b1;
       end
       2: begin
@@ -285,8 +320,11 @@ module hbd_trigger_formal #(
   end
 
   always @* begin
-    if (REACH != 0) begin
+    if (REACH != 0 && FROM_INV == 0) begin
       r_not_all_seen : assert (!(&(fv_seen_q | fv_seen_now)));
+    end
+    if (REACH != 0 && FROM_INV != 0) begin
+      c_all_seen : cover (&(fv_seen_q | fv_seen_now));
     end
   end
 

@@ -9,6 +9,7 @@ reach_overlap_small reach
 reach_quiet_small reach
 reach_late_small reach
 reach_stale_small reach
+cover_pulse_small cover
 
 [options]
 # k-induction closes at depth 4 with the harness invariants, so the proofs
@@ -19,17 +20,22 @@ reach_stale_small reach
 # 12, TILE_MAX 64, LANES 4, TREES 8, DEPTH 2, L = 265), where the pin rises
 # 264 edges after ing_last_beat and the witness ends at step 268. At the small
 # build it ends at step 386, and that search ran past the time limit on a
-# loaded machine.
+# loaded machine. cover_pulse_small therefore starts from a state that meets
+# the properties and invariants and covers the same witness, which it
+# reaches at step 4.
 proof: mode prove
 proof: depth 4
 reach: mode bmc
 reach: depth 400
 reach: expect fail
+cover: mode cover
+cover: depth 16
 timeout 300
 
 [engines]
 proof: smtbmc yices
 reach: abc bmc3
+cover: smtbmc yices
 
 [script]
 prove_small: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=4 -G TREES=64 -G DEPTH=4 --top hbd_trigger_formal hbd_trigger_formal.sv hbd_trigger.v
@@ -42,6 +48,7 @@ reach_overlap_small: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=4 -G 
 reach_quiet_small: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=4 -G TREES=64 -G DEPTH=4 -G REACH=3 --top hbd_trigger_formal hbd_trigger_formal.sv hbd_trigger.v
 reach_late_small: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=4 -G TREES=64 -G DEPTH=4 -G LATE_ENV=1 -G REACH=4 --top hbd_trigger_formal hbd_trigger_formal.sv hbd_trigger.v
 reach_stale_small: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=4 -G TREES=64 -G DEPTH=4 -G LATE_ENV=1 -G REACH=5 --top hbd_trigger_formal hbd_trigger_formal.sv hbd_trigger.v
+cover_pulse_small: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=4 -G TREES=64 -G DEPTH=4 -G FROM_INV=1 -G REACH=1 --top hbd_trigger_formal hbd_trigger_formal.sv hbd_trigger.v
 prep -top hbd_trigger_formal
 
 [files]
