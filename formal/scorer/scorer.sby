@@ -9,6 +9,7 @@ reach_ctx_slots4 reach near
 room_small proof
 room_default proof
 reach_room_small reach far
+reach_room_default reach far
 
 [options]
 # k-induction closes at depth 1 with the harness invariants, so the proofs
@@ -22,9 +23,9 @@ reach_room_small reach far
 # FIFO at 3 and the reach task finds 2 at step 9. A search for 3 did not
 # end within the task limit. The room tasks replace the assumption that the
 # feature stream finds room in the queue with the stream rules that
-# formal/features proves, and assert the room. reach_room_small finds a tile
-# that arrives after an EOF and a SOF as the tile before it issues its last
-# slot, at step 81.
+# formal/features proves, and assert the room. The reach_room tasks find a
+# tile that arrives after an EOF and a SOF as the tile before it issues its
+# last slot, at step 81. They are bounded to depth 120.
 proof: mode prove
 proof: depth 1
 reach: mode bmc
@@ -48,6 +49,7 @@ reach_ctx_slots4: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=16 -G TR
 room_small: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=4 -G TREES=64 -G DEPTH=4 -G ROOM=1 --blackboxed-module hbd_tree_lane --top hbd_scorer_formal hbd_scorer_formal.sv hbd_stream_rules_formal.sv hbd_scorer.v hbd_tree_lane.v hbd_lane_level.v hbd_lane_leaf.v hbd_fifo.v hbd_ram_1r1w.v hbd_ram_sp.v hbd_secded_dec.v
 room_default: read_slang -I . -G PIXEL_W=16 -G TILE_MAX=512 -G LANES=16 -G TREES=256 -G DEPTH=6 -G CTX_PEAK=2 -G ROOM=1 --blackboxed-module hbd_tree_lane --top hbd_scorer_formal hbd_scorer_formal.sv hbd_stream_rules_formal.sv hbd_scorer.v hbd_tree_lane.v hbd_lane_level.v hbd_lane_leaf.v hbd_fifo.v hbd_ram_1r1w.v hbd_ram_sp.v hbd_secded_dec.v
 reach_room_small: read_slang -I . -G PIXEL_W=12 -G TILE_MAX=64 -G LANES=4 -G TREES=64 -G DEPTH=4 -G ROOM=1 -G REACH=3 --blackboxed-module hbd_tree_lane --top hbd_scorer_formal hbd_scorer_formal.sv hbd_stream_rules_formal.sv hbd_scorer.v hbd_tree_lane.v hbd_lane_level.v hbd_lane_leaf.v hbd_fifo.v hbd_ram_1r1w.v hbd_ram_sp.v hbd_secded_dec.v
+reach_room_default: read_slang -I . -G PIXEL_W=16 -G TILE_MAX=512 -G LANES=16 -G TREES=256 -G DEPTH=6 -G CTX_PEAK=2 -G ROOM=1 -G REACH=3 --blackboxed-module hbd_tree_lane --top hbd_scorer_formal hbd_scorer_formal.sv hbd_stream_rules_formal.sv hbd_scorer.v hbd_tree_lane.v hbd_lane_level.v hbd_lane_leaf.v hbd_fifo.v hbd_ram_1r1w.v hbd_ram_sp.v hbd_secded_dec.v
 prep -top hbd_scorer_formal
 delete t:hbd_tree_lane
 flatten
