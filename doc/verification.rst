@@ -453,24 +453,36 @@ Formal proofs
   ``formal/ingress`` proves that at most 16 are ahead of the token stream.
   Frames that have sent their end token leave the ensemble within the
   latency budget of the feature engine, scorer and ensemble, which is argued,
-  not proved. The proof of the injector's counts (``formal/injector``)
-  therefore still assumes the bound, and the total is asserted only in
-  simulation (at most 15 seen, in the small build's glitch test). The
+  not proved. The stream rules below bound the feature queue's wait, but no
+  proof bounds the time an end token spends in the scorer's lanes and the
+  ensemble, and no proof of that was tried. The proof of the injector's
+  counts (``formal/injector``) therefore still assumes the bound, and the
+  total is asserted only in simulation (at most 15 seen, in the small
+  build's glitch test). The
   frames-ahead proof takes a frame end at the moments unit's decision,
   because a tile token could hide an end token under a refused geometry, and
   the moments checker's ``a_one_token`` excludes that only in simulation.
-- The trigger's pulse witness (a decision in the last sample, then a pulse
-  of at least three edges that ends) is searched only at the short build of
-  ``formal/trigger`` (PIXEL_W 12, TILE_MAX 64, LANES 4, TREES 8, DEPTH 2,
-  L = 265), where it ends at step 268 of a bounded search to depth 400. At the
-  small build it ends at step 386, and that search ran past the 300 s task
-  limit on a loaded machine. The trigger proof runs at the short build too,
-  and the small build's other reach tasks still take the pin through a whole
-  latency.
-- The model store's load that waits for a RETIRING bank is shown by an
-  assertion that is expected to fail under ``abc bmc3`` (step 49 of a bounded
-  search to depth 64), not by a cover, because the cover search was too slow
-  for the task limit on a loaded machine.
+- The trigger's pulse witness (a decision in the last sample, then the rise
+  and a pulse of at least three edges that ends) is covered at the small
+  build by ``cover_pulse_small``. Like the ingress reach tasks, it starts
+  from a state that meets the trigger proof's properties and invariants
+  rather than from reset, and it reaches the witness at step 4. From reset
+  the witness is searched only at the short build (PIXEL_W 12, TILE_MAX 64,
+  LANES 4, TREES 8, DEPTH 2, L = 265), where it ends at step 268 of a bounded
+  search to depth 400. At the small build that search ends at step 386 and
+  ran past the 300 s task limit on a loaded machine. We keep the short-build
+  search, because it is the only pulse witness from reset and the trigger
+  proof also runs at that build. The small build's other reach tasks still
+  take the pin through a whole latency from reset.
+- The model store's load that waits for a RETIRING bank is covered by
+  ``cover_retiring``. It starts from a state that meets every assertion of
+  the model-store proof, assumes them in every step, and covers a load that
+  starts inside the trace and finds its bank RETIRING. It is reached at step
+  3, where a load command meets a swap. From reset the same load is shown by
+  ``reach_retiring``, an assertion expected to fail under ``abc bmc3`` at
+  step 49 of a bounded search to depth 64. The cover from reset was reached
+  at step 49 too, after about a minute of CPU, and then took minutes more to
+  write its trace, so it is not a CI task.
 - A READY bank lost through a lane read cannot happen in the block and is
   covered only by the model-store proof, which leaves lane errors free.
 - The four FIFOs of the scoring path are proved to have room for every push
@@ -529,9 +541,37 @@ Formal proofs
     gaps anywhere in the stream, and the same rule for a frame without
     tiles.
 
-- The scorer proof assumes that the feature stream never meets a full
-  feature queue. That bound (``a_ft_room``) rests on the band structure of
-  the pixel path and is still checked only in simulation.
+- The feature stream has no flow control, so the feature queue must have
+  room for every token of it (``a_ft_room``). This is proved by a pair of
+  proofs that share the rules of ``formal/hbd_stream_rules_formal.sv``:
+
+  - tiles at least 16 cycles apart, and one cycle more for each control
+    token between two tiles;
+  - any three consecutive control tokens at least 79 cycles apart.
+
+  The ``rules`` tasks of ``formal/features`` assume these rules on the
+  moment stream and assert them on the feature stream, and the ``room``
+  tasks of ``formal/scorer`` assume them on the feature stream and assert
+  ``a_ft_room``. Both are unbounded by k-induction at the small and default
+  builds. The scorer's induction bounds the issue cycles left in the queue,
+  so a tile of the feature stream arrives with at most one cycle left, the
+  last slot of the tile before it. That needs TREES / LANES to be at most 16,
+  which holds at the small, middle and default builds. The other scorer
+  tasks still assume the room, so their properties are proved whether or not
+  the stream keeps the rules.
+- The rules at the moment stream are argued, not proved. The moments unit
+  sends a frame's SOF just before its first tile and its EOF after its last,
+  and a frame's first tile closes at least T - 1 lines of W / 4 beats after
+  the frame starts (specification, Geometry), so a tile that follows control
+  tokens comes over 1,000 cycles after the tile before it. In simulation
+  only the 16-cycle tile spacing is asserted (``a_tile_spacing`` in the
+  moments checker, ``a_tile_in_spacing`` in the feature-engine checker). The
+  other two rules are checked by no test, and ``a_ft_room`` stays the
+  simulation check of the queue's room.
+- At the large build (TREES / LANES = 128) a band of 8 tiles takes 1,024
+  issue cycles, and the queue's room rests on the gap between bands, which
+  neither proof uses. The room is not proved there, nor at the middle and
+  four-slot builds, which were not run.
 - The context FIFO bound follows from the slot count alone: a SOF issues at
   least TREES / LANES + 2 cycles after the previous one, or once a frame
   without tiles has left the lanes, and a SOF stays 3 (DEPTH + 1) cycles in

@@ -180,8 +180,9 @@ probe or by reasoning, with the document that explains it.
 - The next-edge case of a reset release inside the synchronizer's recovery time, a reset pulse between edges and an APB access phase with pready low are not tested (verification notes, Errors and resets).
 - A one-edge reset through `reset_with` delays its release beats and early APB access and leaves their flags for the next reset (verification notes, Errors and resets).
 - A reset of the block alone with read bursts outstanding stalls a slave that was not reset with it (verification notes, Errors and resets).
-- The injector's 24-frame bound is proved only in part, and the lane and feature FIFO bounds are proved only at the small, default and a four-slot build, with the feature queue's bound assumed (verification notes, Formal proofs).
-- The trigger's pulse witness and the model store's RETIRING wait are searched at reduced sizes (verification notes, Formal proofs).
+- The injector's 24-frame bound is proved only in part, and the lane and feature FIFO bounds are proved only at the small, default and a four-slot build (verification notes, Formal proofs).
+- The feature queue's room for the feature stream is proved only at the small and default builds, from stream rules at the moment stream that are argued from the geometry rather than proved or checked in simulation, and at the large build it rests on the gap between bands, which no proof uses (verification notes, Formal proofs).
+- The trigger's pulse witness and the model store's RETIRING wait are covered at the small build only from states that meet the proofs' invariants. From reset they are searched at a reduced build or by an assertion expected to fail (verification notes, Formal proofs).
 - The top-level runs are about 1.5 times slower than on the earlier C++ testbench (verification notes, Top-level testbench).
 - The four top-level builds of `make ci` compile side by side, so on a machine short of memory the kernel can kill a compile, which fails its part (verification notes, CI run time).
 - The top-level env relies on Verilator's order of processes within one edge (verification notes, Top-level testbench).
