@@ -572,6 +572,44 @@ Formal proofs
   issue cycles, and the queue's room rests on the gap between bands, which
   neither proof uses. The room is not proved there, nor at the middle and
   four-slot builds, which were not run.
+
+The tasks that prove the feature queue's room and the covers from invariant
+states are these. A reach task passes when its assertion fails, and its
+witness is the counterexample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - mode and engine
+     - bound
+     - result
+   * - ``features``: ``rules_small``, ``rules_default``
+     - k-induction, bitwuzla
+     - unbounded (depth 4)
+     - proved
+   * - ``features``: ``reach_rules_small``, ``reach_rules_default``
+     - bmc, ``abc bmc3``
+     - depth 100
+     - tile 18 cycles after the one before it, with two control tokens
+       between them, at step 98
+   * - ``scorer``: ``room_small``, ``room_default``
+     - k-induction, bitwuzla
+     - unbounded (depth 1)
+     - proved
+   * - ``scorer``: ``reach_room_small``, ``reach_room_default``
+     - bmc, ``abc bmc3``
+     - depth 120
+     - tile after an EOF and a SOF as the one before it issues its last
+       slot, at step 81
+   * - ``trigger``: ``cover_pulse_small``
+     - cover from invariant states, yices
+     - depth 16
+     - reached at step 4
+   * - ``model_store``: ``cover_retiring``
+     - cover from invariant states, yices
+     - depth 12
+     - reached at step 3
 - The context FIFO bound follows from the slot count alone: a SOF issues at
   least TREES / LANES + 2 cycles after the previous one, or once a frame
   without tiles has left the lanes, and a SOF stays 3 (DEPTH + 1) cycles in
