@@ -575,7 +575,9 @@ Formal proofs
 
 The tasks that prove the feature queue's room and the covers from invariant
 states are these. A reach task passes when its assertion fails, and its
-witness is the counterexample.
+witness is the counterexample. The times are from one run of ``make
+formal``'s script (``formal/run.sh``, ``FORMAL_JOBS=2``) on the shared
+machine at a light load, in which all 59 tasks passed in 138 s.
 
 .. list-table::
    :header-rows: 1
@@ -584,32 +586,39 @@ witness is the counterexample.
      - mode and engine
      - bound
      - result
+     - time
    * - ``features``: ``rules_small``, ``rules_default``
      - k-induction, bitwuzla
      - unbounded (depth 4)
      - proved
+     - 14 s, 13 s
    * - ``features``: ``reach_rules_small``, ``reach_rules_default``
      - bmc, ``abc bmc3``
      - depth 100
      - tile 18 cycles after the one before it, with two control tokens
        between them, at step 98
+     - 3 s, 3 s
    * - ``scorer``: ``room_small``, ``room_default``
      - k-induction, bitwuzla
      - unbounded (depth 1)
      - proved
+     - 7 s, 8 s
    * - ``scorer``: ``reach_room_small``, ``reach_room_default``
      - bmc, ``abc bmc3``
      - depth 120
      - tile after an EOF and a SOF as the one before it issues its last
        slot, at step 81
+     - 20 s, 17 s
    * - ``trigger``: ``cover_pulse_small``
      - cover from invariant states, yices
      - depth 16
      - reached at step 4
+     - 0 s
    * - ``model_store``: ``cover_retiring``
      - cover from invariant states, yices
      - depth 12
      - reached at step 3
+     - 1 s
 - The context FIFO bound follows from the slot count alone: a SOF issues at
   least TREES / LANES + 2 cycles after the previous one, or once a frame
   without tiles has left the lanes, and a SOF stays 3 (DEPTH + 1) cycles in
