@@ -36,9 +36,12 @@ environment is the package ``hbd_tb_env_pkg``:
      - frames and raw beat lists with idle cycles, line gaps and short, long
        or missing lines, and beats released at reset
    * - ``hbd_memory``
-     - system memory behind the two AXI slave modules, with read and write
+     - system memory behind the two AXI slaves, with read and write
        errors, random ready and latency, channel holds and wrong ``RLAST``,
        ``RID`` and ``BID`` on request
+   * - ``hbd_axi_read_slave``, ``hbd_axi_write_slave``
+     - the AXI4 read and write slaves on that memory, stepped by the edge
+       process
    * - ``hbd_record_scoreboard``
      - rebuilds every record from the write port, compares it with the model
        field by field, checks its ring slot and runs the ring reader
@@ -49,16 +52,30 @@ environment is the package ``hbd_tb_env_pkg``:
      - accuracy figures against the double-precision ensemble, and the files
        that the onnxruntime step reads after the run
 
-The env runs one process per clock edge. It takes every sample of the edge in
-a fixed order (APB completion, pixel beat, write response, records, trigger),
-feeding the model as it goes, then wakes the test threads, and 1 ps later
-lets the drivers and the write slave act for the next edge. A test therefore
-sees the edge's samples and can change what is driven at the next edge, and a
-hold or a fault it sets acts at once. The C model (``dv/model``) is reached
-through DPI-C imports, with a thin C file (``dv/tb/hbd_tb_dpi.c``) for the
-calls that take buffers. The scoreboard decides pass or fail, and every test
-ends with ``<test>: N passed, M failed``. A cycle watchdog fails a test that
-runs past its budget.
+The env runs one process per clock edge, an ``initial`` block of
+``tb_top``, and every step of an edge happens in it in this order:
+
+1. At the clocking event it takes every sample of the edge in a fixed order
+   (APB completion, pixel beat, write response, records, trigger), feeding
+   the model as it goes.
+2. It steps the AXI read slave on the sampled address and ready signals and
+   takes the write channels' values for the write slave. The two slaves are
+   classes of the env (``hbd_axi_read_slave`` and ``hbd_axi_write_slave``)
+   with no process of their own.
+3. It releases the test threads that are due at this edge, one at a time in
+   list order, and after each it waits until that thread and whatever the
+   thread forked have blocked again.
+4. It triggers ``edge_event`` for code that waits on the event directly.
+5. 1 ps after the edge it runs the reset logic and the drivers and lets the
+   write slave act. ``tb_top`` then writes the values that the stream driver
+   and the two slaves hold for the next edge to their ports.
+
+A test therefore sees the edge's samples and can change what is driven at the
+next edge, and a hold or a fault it sets acts at once. The C model
+(``dv/model``) is reached through DPI-C imports, with a thin C file
+(``dv/tb/hbd_tb_dpi.c``) for the calls that take buffers. The scoreboard
+decides pass or fail, and every test ends with ``<test>: N passed, M
+failed``. A cycle watchdog fails a test that runs past its budget.
 
 The tests are tasks of ten classes in ``dv/tb/tests`` (package
 ``hbd_tb_tests_pkg``), selected by ``+test``. Random draws come from one
@@ -77,13 +94,49 @@ seed was varied. With both versions drawing from one random stream in a
 probe copy, the 71 tests of the small CI set gave the same logs and output
 files under both.
 
-The env is about 1.5 times slower than the C++ sequencer was (``main`` at
-the small build: 12.1 to 12.7 s of CPU against 8.2 to 8.6 s), because every
-waiting test thread is woken at every edge, which keeps the threads' order
-fixed. Within one edge, the read slave acts before the resumed test threads
-because Verilator runs plain ``always`` blocks first. The logs of all 71
-tests depend on that order, and the language does not guarantee it.
-``records_log()`` keeps every checked record for the whole run.
+Waiting threads
+~~~~~~~~~~~~~~~
+
+Every blocking call of the env (``wait_cycles``, an APB access,
+``wait_stream``, ``drain``, the reset tasks and the ``WAIT_FOR`` macro) parks
+its thread on a sleeper that holds the first edge that may release it, the
+last edge and an optional condition. The edge process walks the list of
+sleepers in order, releases a due one by its event and then waits with
+``#0``. That delay returns only once the active region is empty, so the next
+thread runs only after the previous one has blocked. A thread keeps the list
+place of its first wait, and threads forked while it runs take the places
+right after it. This is the order in which the earlier env's threads ran
+when they all waited on ``edge_event``, but it is now set by the list and no
+longer by the simulator.
+
+Verilator resumes a thread blocked on a class event at every evaluation pass
+of a time step to test the event, several times a cycle, and this was the
+cost of the earlier env, in which every waiting thread and the edge process
+itself waited on events from class code. A sleeper therefore sleeps on a
+delay up to the edge that may release it and blocks on its event only from
+there. The delay expires in the active region ahead of that edge's clocking
+event, which follows the NBA region, so the thread is always blocked before
+the edge process looks at it. A thread whose condition is not met is sent
+back onto the delay for the next edge. The edge process lives in the module,
+where its waits are static triggers. For the same reason the slaves and the
+stream driver do not write their ports through virtual interfaces, because
+Verilator tests every signal that class code writes that way for a change at
+every evaluation pass.
+
+Rules and limits that follow from this:
+
+- Test code must not use ``#0``, which would let it run after the edge
+  process has gone on.
+- A thread that waits on ``edge_event`` directly runs after every ordered
+  thread of the edge. Only the APB trial of ``reset_apb`` does so, and it is
+  the only such thread, so its order is fixed too.
+- The condition of ``WAIT_FOR`` is an expression of the caller, so the macro
+  still releases its thread at every edge to test it. The env's own waits
+  pass the condition as an object that the edge process tests.
+- The APB master still writes its port through its virtual interface,
+  because the reset tests drive the APB themselves, and so does the reset
+  logic, whose changes can fall between edges.
+- ``records_log()`` returns the last 1,024 checked records, oldest first.
 
 Accuracy
 --------

@@ -15,8 +15,8 @@ int fails;
 int fail_prints;
 bit finished;
 bit verbose;
-event edge_event;  // every sample of the edge is taken, test threads may run
-event memory_event;  // the drivers are done, the write slave may act
+event edge_event;  // the ordered threads of the edge are done, direct waiters may run
+event ports_event;  // the env changed port values between edges
 longint unsigned rng_state;
 
 function automatic chandle model();
@@ -59,6 +59,91 @@ function automatic int failures();
   return fails;
 endfunction
 
+// WAITING THREADS
+// A waiting thread parks on a sleeper of its own, and the edge process
+// releases the sleepers that are due one at a time, in list order.
+class hbd_wait_condition;
+  virtual function bit met();
+    return 1'b1;
+  endfunction
+endclass
+
+class hbd_sleeper;
+  longint unsigned from;  // first edge that may release it
+  longint unsigned due;  // released at this edge at the latest, 0 for no limit
+  hbd_wait_condition condition;  // released between the two once it is met
+  bit parked;  // blocked on wake
+  bit released;
+  event wake;
+endclass
+
+hbd_sleeper sleepers[$];
+int turn_at = -1;  // list place of the thread being released, -1 between releases
+longint unsigned edge_time;  // time of the last edge
+longint unsigned edge_period;  // time between the last two edges, 0 before the second
+
+// A thread that waits in its own release turn, and every thread it forks,
+// takes the list place it was released from, so threads keep the order in
+// which they first waited.
+//
+// A thread blocked on a class event is resumed at every evaluation pass of
+// the simulator to test the event, several times a cycle. The thread
+// therefore sleeps on a delay up to the edge that may release it and blocks
+// on its event only from there. Waking from the delay comes before the
+// clocking event of that edge, which follows the NBA region. A thread waiting
+// on a condition that is not met is sent back onto the delay for the next
+// edge.
+task automatic sleep(hbd_sleeper s);
+  if (turn_at >= 0) begin
+    sleepers.insert(turn_at, s);
+    turn_at++;
+  end else begin
+    sleepers.push_back(s);
+  end
+  while (!s.released) begin
+    longint unsigned next = s.from > edge_n ? s.from : edge_n + 1;
+    if (edge_period != 0) begin
+      longint unsigned wake_at = edge_time + (next - edge_n) * edge_period;
+      if (wake_at > $time) #(wake_at - $time);
+    end
+    s.parked = 1'b1;
+    @(s.wake);
+  end
+endtask
+
+function automatic bit sleeper_due(hbd_sleeper s);
+  if (edge_n < s.from) return 1'b0;
+  if (s.due != 0 && edge_n >= s.due) return 1'b1;
+  return s.condition != null && s.condition.met();
+endfunction
+
+// The #0 returns once the released thread and whatever it forked have
+// blocked again, because the inactive region runs only after the active one
+// has emptied. Test code therefore must not use #0 itself.
+task automatic release_sleepers();
+  int i = 0;
+  while (i < sleepers.size()) begin
+    hbd_sleeper s = sleepers[i];
+    if (!sleeper_due(s)) begin
+      if (s.parked && s.condition != null && edge_period != 0) begin
+        s.parked = 1'b0;
+        ->s.wake;
+      end
+      i++;
+      continue;
+    end
+    if (!s.parked) check_fail("a waiting thread was not parked at its release edge");
+    sleepers.delete(i);
+    turn_at = i;
+    s.parked = 1'b0;
+    s.released = 1'b1;
+    ->s.wake;
+    #0;
+    i = turn_at;
+    turn_at = -1;
+  end
+endtask
+
 // TIME
 function automatic longint unsigned now();
   return edge_n;
@@ -66,8 +151,23 @@ endfunction
 
 // Like every blocking call, waits at least one edge.
 task automatic wait_cycles(longint unsigned cycles);
-  longint unsigned until_edge = edge_n + cycles;
-  do @(edge_event); while (edge_n < until_edge);
+  hbd_sleeper s = new;
+  s.from = edge_n + (cycles > 0 ? cycles : 1);
+  s.due = s.from;
+  sleep(s);
+endtask
+
+// Until the condition is met, at least one edge and at most timeout edges.
+// A wait that was needed counts one check, failed at the timeout.
+task automatic wait_condition(hbd_wait_condition c, longint unsigned timeout, string what);
+  hbd_sleeper s;
+  if (c.met()) return;
+  s = new;
+  s.from = edge_n + 1;
+  s.due = edge_n + (timeout > 0 ? timeout : 1);
+  s.condition = c;
+  sleep(s);
+  `CHECK(c.met(), ("timed out after %0d cycles waiting for %s", timeout, what))
 endtask
 
 task automatic wait_scrub_settled();

@@ -2,7 +2,7 @@ typedef class hbd_pixel_driver;
 typedef class hbd_record_scoreboard;
 
 // APB MASTER
-class hbd_apb_op;
+class hbd_apb_op extends hbd_wait_condition;
   bit write;
   int unsigned addr;
   int unsigned data;
@@ -22,6 +22,10 @@ class hbd_apb_op;
   int unsigned rdata;
   bit slverr;
   longint unsigned edge_n;
+
+  virtual function bit met();
+    return done;
+  endfunction
 endclass
 
 typedef enum int {
@@ -52,8 +56,11 @@ class hbd_apb_master;
   endfunction
 
   task issue(hbd_apb_op op);
+    hbd_sleeper s = new;
     queue.push_back(op);
-    do @(edge_event); while (!op.done);
+    s.from = edge_n + 1;
+    s.condition = op;
+    sleep(s);
   endtask
 
   // COMPLETION
@@ -259,6 +266,12 @@ class hbd_pixel_driver;
   longint unsigned tready_low;
   longint unsigned stream_from;  // the driver stays idle up to this edge
 
+  // Port values for the next cycle, written to the ports by tb_top
+  bit tvalid;
+  bit [63:0] tdata;
+  bit tuser;
+  bit tlast;
+
   // frame tag to measured frame, kept by the measurement
   function new(virtual hbd_axis_if vif);
     this.vif = vif;
@@ -305,10 +318,10 @@ class hbd_pixel_driver;
 
   // DRIVE FOR THE NEXT CYCLE
   function void drive_idle();
-    vif.tvalid = 1'b0;
-    vif.tdata = '0;
-    vif.tuser = 1'b0;
-    vif.tlast = 1'b0;
+    tvalid = 1'b0;
+    tdata = '0;
+    tuser = 1'b0;
+    tlast = 1'b0;
   endfunction
 
   function void drive(longint unsigned n);
@@ -336,9 +349,9 @@ class hbd_pixel_driver;
       axis_beat = b;
       owner = it;
     end
-    vif.tvalid = axis_valid;
-    vif.tdata = axis_beat.data;
-    vif.tuser = axis_valid && axis_beat.user;
-    vif.tlast = axis_valid && axis_beat.last;
+    tvalid = axis_valid;
+    tdata = axis_beat.data;
+    tuser = axis_valid && axis_beat.user;
+    tlast = axis_valid && axis_beat.last;
   endfunction
 endclass

@@ -8,7 +8,7 @@
     else check_fail($sformatf args); \
   end
 
-// Waits for cond once per edge, as the C++ wait_for does: no edge and no
+// Polls cond once per edge in the thread's release turn: no edge and no
 // check when cond already holds, else a counted check at the end.
 `define WAIT_FOR(ok, cond, timeout, what) \
   begin \
@@ -16,7 +16,7 @@
     wait_until__ = now() + 64'(timeout); \
     ok = (cond); \
     if (!ok) begin \
-      do @(edge_event); \
+      do wait_cycles(1); \
       while (!(cond) && now() < wait_until__); \
       ok = (cond); \
       `CHECK(ok, ("timed out after %0d cycles waiting for %s", 64'(timeout), what)) \

@@ -162,3 +162,201 @@ class hbd_memory;
     return b_queue.size() == 0 && w_cur.data.size() == 0 && w_done.size() == 0;
   endfunction
 endclass
+
+// AXI READ SLAVE
+typedef struct {
+  int addr;
+  int len;
+  longint ready_at;
+} read_request_t;
+
+class hbd_axi_read_slave;
+  localparam int QUEUE_MAX = 8;  // accepts more than the master may issue
+  localparam int BEAT_BYTES = 16;
+
+  virtual hbd_axi_rd_if vif;
+  hbd_memory memory;
+  read_request_t queue[$];
+  int beat;
+  bit beat_last;  // the beat on rdata ends its burst, whatever rlast says
+  longint now;
+
+  // Port values for the next cycle, written to the ports by tb_top
+  bit arready;
+  bit rvalid;
+  bit [127:0] rdata;
+  bit [1:0] rresp;
+  bit rlast;
+  bit [3:0] rid;
+
+  function new(virtual hbd_axi_rd_if vif, hbd_memory memory);
+    this.vif = vif;
+    this.memory = memory;
+    reset();
+  endfunction
+
+  function void reset();
+    queue.delete();
+    beat = 0;
+    beat_last = 1'b0;
+    now = 0;
+    arready = 1'b0;
+    rvalid = 1'b0;
+    rdata = '0;
+    rresp = 2'b00;
+    rlast = 1'b0;
+    rid = 4'd0;
+  endfunction
+
+  // At the edge, on the values the block saw at it
+  function void step(bit in_reset);
+    if (in_reset) begin
+      reset();
+      return;
+    end
+    now++;
+
+    // ADDRESS
+    if (vif.cb.arvalid && arready) begin
+      queue.push_back('{int'(vif.cb.araddr), int'(vif.cb.arlen), now + longint'(memory.rd_latency())});
+      memory.rd_burst(int'(vif.cb.araddr), int'(vif.cb.arlen));
+    end
+
+    // DATA
+    if (rvalid && vif.cb.rready) begin
+      if (beat_last) begin
+        void'(queue.pop_front());
+        beat = 0;
+      end else begin
+        beat++;
+      end
+    end
+
+    if (!rvalid || vif.cb.rready) begin
+      if (queue.size() > 0 && now >= queue[0].ready_at && memory.ready(CH_R)) begin
+        bit [127:0] data;
+        int resp;
+        memory.rd_position(beat, queue[0].len);
+        resp = memory.read(queue[0].addr + BEAT_BYTES * beat, data);
+        rvalid = 1'b1;
+        rdata = data;
+        rresp = resp[1:0];
+        beat_last = beat == queue[0].len;
+        rlast = memory.rlast(beat_last);
+        rid = 4'(memory.resp_id(CH_R));
+      end else begin
+        rvalid = 1'b0;
+      end
+    end
+
+    arready = queue.size() < QUEUE_MAX - 1 && memory.ready(CH_AR);
+  endfunction
+endclass
+
+// AXI WRITE SLAVE
+class hbd_axi_write_slave;
+  localparam int HOLD_AW = 0;
+  localparam int HOLD_W = 1;
+  localparam int HOLD_B = 2;
+
+  virtual hbd_axi_wr_if vif;
+  hbd_memory memory;
+  int addr_queue[$];  // accepted write addresses awaiting a response
+  int data_done;  // complete write bursts awaiting a response
+  bit response_due;
+  longint response_at;
+  longint now;
+
+  // Port values of the edge
+  bit work_due;
+  bit aw_taken;
+  int aw_addr;
+  bit w_taken;
+  bit [127:0] w_data;
+  bit [15:0] w_strb;
+  bit w_last;
+  bit b_taken;
+  bit b_free;
+
+  // Port values for the next cycle, written to the ports by tb_top
+  bit awready;
+  bit wready;
+  bit bvalid;
+  bit [1:0] bresp;
+  bit [3:0] bid;
+
+  function new(virtual hbd_axi_wr_if vif, hbd_memory memory);
+    this.vif = vif;
+    this.memory = memory;
+    reset();
+  endfunction
+
+  function void reset();
+    addr_queue.delete();
+    data_done = 0;
+    response_due = 1'b0;
+    response_at = 0;
+    now = 0;
+    work_due = 1'b0;
+    memory.wr_reset();
+    awready = 1'b0;
+    wready = 1'b0;
+    bvalid = 1'b0;
+    bresp = 2'b00;
+    bid = 4'd0;
+  endfunction
+
+  // At the edge the slave only takes the port values. It acts once the test
+  // threads and the drivers are done, so a hold or a fault that a test sets
+  // at an edge acts at that edge.
+  function void sample(bit in_reset);
+    if (in_reset) begin
+      reset();
+      return;
+    end
+    aw_taken = vif.cb.awvalid && awready;
+    aw_addr = int'(vif.cb.awaddr);
+    w_taken = vif.cb.wvalid && wready;
+    w_data = vif.cb.wdata;
+    w_strb = vif.cb.wstrb;
+    w_last = vif.cb.wlast;
+    b_taken = bvalid && vif.cb.bready;
+    b_free = !bvalid || vif.cb.bready;
+    work_due = 1'b1;
+  endfunction
+
+  function void work();
+    int hold = memory.hold;
+    if (!work_due) return;
+    work_due = 1'b0;
+    now++;
+
+    // ADDRESS AND DATA
+    // Data is taken before its address too, as the master may send it first.
+    if (aw_taken) addr_queue.push_back(aw_addr);
+    if (w_taken) begin
+      memory.wbeat(w_data, w_strb, w_last);
+      if (w_last) data_done++;
+    end
+
+    // RESPONSE
+    if (b_taken) bvalid = 1'b0;
+    if (!response_due && addr_queue.size() > 0 && data_done > 0) begin
+      response_due = 1'b1;
+      response_at  = now + longint'(memory.wr_latency());
+    end
+    if (response_due && now >= response_at && !hold[HOLD_B] && b_free) begin
+      int resp = memory.wburst(addr_queue.pop_front());
+      bvalid = 1'b1;
+      bresp = resp[1:0];
+      bid = 4'(memory.resp_id(CH_W));
+      data_done--;
+      response_due = 1'b0;
+    end
+
+    // The random draw is taken in every cycle, so a hold leaves the
+    // sequence of the other tests unchanged.
+    awready = memory.ready(CH_AW) && !hold[HOLD_AW];
+    wready = memory.ready(CH_W) && !hold[HOLD_W];
+  endfunction
+endclass

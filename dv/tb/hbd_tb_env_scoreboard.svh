@@ -27,6 +27,7 @@ class hbd_record_scoreboard;
   // before it. Such a record waits here until the model has made it.
   written_t deferred[$];
   localparam longint unsigned DEFER_MAX = 20000;
+  localparam int RECORDS_KEPT = 1024;  // records_log() holds the newest
 
   function new(virtual hbd_axi_wr_if vif, hbd_memory memory);
     this.vif = vif;
@@ -81,6 +82,7 @@ class hbd_record_scoreboard;
                      (rec.w[0] >> 8) & 32'hFF, rec.slot, d.r.resp, d.edge_n));
     if (rec.okay && ring_size != 0) ring_wr_checked = (rec.slot + 1) % ring_size;
     log.push_back(rec);
+    if (log.size() > RECORDS_KEPT) void'(log.pop_front());
     foreach (hooks[i]) hooks[i].seen(rec);
   endfunction
 

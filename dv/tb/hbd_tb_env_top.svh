@@ -1,9 +1,25 @@
 // ENVIRONMENT
+typedef class hbd_env;
+
+class hbd_start_ready extends hbd_wait_condition;
+  hbd_env env;
+
+  function new(hbd_env env);
+    this.env = env;
+  endfunction
+
+  virtual function bit met();
+    return edge_n >= env.hold_until && env.rst_left == 0;
+  endfunction
+endclass
+
 class hbd_env;
   virtual hbd_pins_if pins;
   hbd_apb_master apb;
   hbd_pixel_driver stream;
   hbd_memory memory;
+  hbd_axi_read_slave read_slave;
+  hbd_axi_write_slave write_slave;
   hbd_record_scoreboard records;
   hbd_trigger_monitor triggers;
   hbd_measure measure;
@@ -22,9 +38,12 @@ class hbd_env;
   longint unsigned period_ps;
 
   function new(virtual hbd_apb_if apb_vif, virtual hbd_axis_if axis_vif,
-               virtual hbd_axi_wr_if wr_vif, virtual hbd_pins_if pins_vif);
+               virtual hbd_axi_rd_if rd_vif, virtual hbd_axi_wr_if wr_vif,
+               virtual hbd_pins_if pins_vif);
     pins = pins_vif;
     memory = new;
+    read_slave = new(rd_vif, memory);
+    write_slave = new(wr_vif, memory);
     apb = new(apb_vif);
     stream = new(axis_vif);
     records = new(wr_vif, memory);
@@ -123,8 +142,22 @@ class hbd_env;
       return;
     end
     fork
-      #(period_ps - 1 - longint'(offset)) pins.rst_n = level;
+      begin
+        #(period_ps - 1 - longint'(offset)) pins.rst_n = level;
+        if (!level) begin
+          slaves_reset();
+          ->ports_event;
+        end
+      end
     join_none
+  endfunction
+
+  // The slaves reset at once when rst_n falls between edges. A fall that
+  // comes with the drivers lets the write slave finish the edge's work first.
+  function void slaves_reset();
+    write_slave.work();
+    write_slave.reset();
+    read_slave.reset();
   endfunction
 
   // DRIVE FOR THE NEXT CYCLE
@@ -137,6 +170,14 @@ class hbd_env;
     apb.drive_pprot();
   endfunction
 
+  task wait_ready();
+    hbd_start_ready ready = new(this);
+    hbd_sleeper s = new;
+    s.from = edge_n + 1;
+    s.condition = ready;
+    sleep(s);
+  endtask
+
   function void final_report();
     int warnings = hbd_ref_warnings(ref_model);
     `CHECK(warnings == 0, ("the model found %0d stimulus inconsistencies", warnings))
@@ -145,43 +186,44 @@ class hbd_env;
     $fflush();
   endfunction
 
-  // One process for every edge: samples, then the test threads, then the
-  // reset and the drivers, 1 ps after the edge.
-  task run();
-    forever begin
-      @(pins.cb);
-      edge_n++;
-      sample(edge_n);
-      ->edge_event;
-      #1;
-      reset_logic(edge_n);
-      drive(edge_n);
-      ->memory_event;
-      if (!finished && edge_n >= budget_edge) begin
-        check_fail($sformatf("watchdog: test %s did not finish within its budget of %0d cycles",
-                             test_name, edge_n));
-        finished = 1'b1;
-      end
-      if (finished) begin
-        final_report();
-        $finish;
-        break;
-      end
+  // EDGE STEPS
+  // The edge process of tb_top calls edge_sample at the edge, then releases
+  // the waiting threads, then calls edge_drive 1 ps later and writes the
+  // ports of the stream driver and the slaves.
+  function void edge_sample();
+    bit reset_low = pins.rst_n !== 1'b1;
+    longint unsigned t = $time;
+    if (edge_n != 0) edge_period = t - edge_time;
+    edge_time = t;
+    edge_n++;
+    sample(edge_n);
+    read_slave.step(reset_low);
+    write_slave.sample(reset_low);
+  endfunction
+
+  function void edge_drive();
+    reset_logic(edge_n);
+    drive(edge_n);
+    if (pins.rst_n !== 1'b1) slaves_reset();
+    else write_slave.work();
+    if (!finished && edge_n >= budget_edge) begin
+      check_fail($sformatf("watchdog: test %s did not finish within its budget of %0d cycles",
+                           test_name, edge_n));
+      finished = 1'b1;
     end
-  endtask
+    if (finished) begin
+      final_report();
+      $finish;
+    end
+  endfunction
 endclass
 
 hbd_env env;
-hbd_memory memory;  // used by the AXI slave modules
-
-// rst_n driven low by the env from this edge on
-function automatic bit reset_driven();
-  return sv_mode && env.pins.rst_n === 1'b0;
-endfunction
 
 // START
 function automatic void env_start(virtual hbd_apb_if apb_vif, virtual hbd_axis_if axis_vif,
-                                  virtual hbd_axi_wr_if wr_vif, virtual hbd_pins_if pins_vif,
+                                  virtual hbd_axi_rd_if rd_vif, virtual hbd_axi_wr_if wr_vif,
+                                  virtual hbd_pins_if pins_vif,
                                   string test, string cases, string out, int seed,
                                   int pixel_w, int tile_max, int lanes, int trees, int depth,
                                   longint unsigned budget);
@@ -201,22 +243,21 @@ function automatic void env_start(virtual hbd_apb_if apb_vif, virtual hbd_axis_i
   ref_model = hbd_ref_new(pixel_w, tile_max, lanes, trees, depth);
   build.latency = hbd_ref_latency(ref_model);
   budget_edge = budget;
-  env = new(apb_vif, axis_vif, wr_vif, pins_vif);
-  memory = env.memory;
+  env = new(apb_vif, axis_vif, rd_vif, wr_vif, pins_vif);
   measure_hook = new(env.measure);
   dump_hook = new(env.measure);
   env.records.hooks.push_back(measure_hook);
   env.records.hooks.push_back(dump_hook);
   info($sformatf("test %s, seed %0d, build PIXEL_W %0d TILE_MAX %0d LANES %0d TREES %0d DEPTH %0d, L %0d",
                  test, seed, pixel_w, tile_max, lanes, trees, depth, build.latency));
-  fork
-    env.run();
-  join_none
 endfunction
 
 // The test starts once the first reset is over and the drivers are free.
+// The wait runs in a class task because a wait on a class event in module
+// code becomes a static trigger that is tested at every evaluation pass for
+// the rest of the run.
 task automatic wait_start();
-  do @(edge_event); while (!(edge_n >= env.hold_until && env.rst_left == 0));
+  env.wait_ready();
 endtask
 
 function automatic void test_done();
@@ -338,9 +379,15 @@ function automatic bit stream_idle();
   return env.stream.idle();
 endfunction
 
+class hbd_stream_idle extends hbd_wait_condition;
+  virtual function bit met();
+    return stream_idle();
+  endfunction
+endclass
+
 task automatic wait_stream(longint unsigned timeout = 50000000);
-  bit ok;
-  `WAIT_FOR(ok, stream_idle(), timeout, "the pixel stream")
+  hbd_stream_idle idle = new;
+  wait_condition(idle, timeout, "the pixel stream");
 endtask
 
 // Number the model gave the item's tuser beat, 0 if none
@@ -367,13 +414,13 @@ endfunction
 // APB access completes at edge r + 5, or at r + 3 with early_apb.
 task automatic reset_with(int cycles, beats_t beats, bit early_apb);
   env.rst_left = cycles;
-  do @(edge_event); while (!env.in_reset);
+  do wait_cycles(1); while (!env.in_reset);
   if (beats.size() != 0) begin
     void'(send_beats(beats, stream_opts()));
     env.stream_early = 1'b1;
   end
   env.apb_early = early_apb;
-  do @(edge_event); while (!(env.rst_left == 0 && edge_n >= env.apb.apb_from));
+  do wait_cycles(1); while (!(env.rst_left == 0 && edge_n >= env.apb.apb_from));
 endtask
 
 task automatic reset(int cycles);
@@ -510,6 +557,7 @@ function automatic void on_record(hbd_record_hook h);
   env.records.hooks.push_back(h);
 endfunction
 
+// The last 1,024 checked records, oldest first
 function automatic records_t records_log();
   return env.records.log;
 endfunction
@@ -580,10 +628,16 @@ function automatic bit drained();
       env.memory.write_idle();
 endfunction
 
+class hbd_records_drained extends hbd_wait_condition;
+  virtual function bit met();
+    return drained();
+  endfunction
+endclass
+
 // Until the model expects no more records
 task automatic drain(longint unsigned timeout);
-  bit ok;
-  `WAIT_FOR(ok, drained(), timeout, "every expected record to be written")
+  hbd_records_drained done = new;
+  wait_condition(done, timeout, "every expected record to be written");
 endtask
 
 // TRIGGERS AND INTERRUPT

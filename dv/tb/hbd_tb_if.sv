@@ -86,7 +86,7 @@ interface hbd_axi_wr_if (
 
   clocking cb @(posedge clk);
     default input #1step;
-    input awvalid, awready, wvalid, wready, bvalid, bready, bresp, bid;
+    input awvalid, awready, awaddr, wvalid, wready, wdata, wstrb, wlast, bvalid, bready, bresp, bid;
   endclocking
 endinterface
 

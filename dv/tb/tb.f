@@ -3,8 +3,6 @@
 dv/tb/hbd_tb_if.sv
 dv/tb/hbd_tb_env_pkg.sv
 dv/tb/hbd_tb_tests_pkg.sv
-dv/tb/hbd_tb_axi_rd_mem.sv
-dv/tb/hbd_tb_axi_wr_mem.sv
 dv/tb/tb_top.sv
 dv/tb/hbd_tb_dpi.c
 dv/model/hbd_ref_block.c

@@ -10,17 +10,8 @@ module tb_top #(
 
   // CLOCK AND RESET
   logic clk = 1'b0;
-  logic rst_n;
-  logic power_on_n = 1'b1;
 
   always #(HALF_PERIOD_PS) clk = ~clk;
-
-  // A falling edge ahead of the first clock edge, so the asynchronous reset
-  // acts before any flop is sampled.
-  initial begin
-    #1 power_on_n = 1'b0;
-    #(2 * HALF_PERIOD_PS) power_on_n = 1'b1;
-  end
 
   // PORTS
   hbd_apb_if apb (clk);
@@ -29,7 +20,10 @@ module tb_top #(
   hbd_axi_wr_if axi_wr (clk);
   hbd_pins_if pins (clk);
 
-  assign rst_n = pins.rst_n & power_on_n;
+  // A falling edge ahead of the first clock edge, so the asynchronous reset
+  // acts before any flop is sampled. The env holds rst_n low from its first
+  // edge on and releases it.
+  initial #1 pins.rst_n = 1'b0;
 
   // DESIGN UNDER TEST
   hbd_top #(
@@ -40,7 +34,7 @@ module tb_top #(
       .DEPTH   (DEPTH)
   ) u_dut (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (pins.rst_n),
       .s_axis_tvalid(axis.tvalid),
       .s_axis_tready(axis.tready),
       .s_axis_tdata (axis.tdata),
@@ -93,38 +87,48 @@ module tb_top #(
       .irq_o        (pins.irq_o)
   );
 
-  // MEMORY MODEL ON BOTH MASTERS
-  hbd_tb_axi_rd_mem u_rd_mem (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .arvalid(axi_rd.arvalid),
-      .arready(axi_rd.arready),
-      .araddr (axi_rd.araddr),
-      .arlen  (axi_rd.arlen),
-      .rvalid (axi_rd.rvalid),
-      .rready (axi_rd.rready),
-      .rdata  (axi_rd.rdata),
-      .rresp  (axi_rd.rresp),
-      .rlast  (axi_rd.rlast),
-      .rid    (axi_rd.rid)
-  );
+  // EDGE PROCESS
+  // Every step of an edge runs here, in this order, and the AXI slaves are
+  // stepped inside the env's edge calls. The process lives in the module so
+  // that its waits are static triggers, which Verilator tests only when their
+  // signal changes.
+  initial
+    forever begin
+      @(pins.cb);
+      hbd_tb_env_pkg::env.edge_sample();
+      hbd_tb_env_pkg::release_sleepers();
+      ->hbd_tb_env_pkg::edge_event;
+      #1;
+      hbd_tb_env_pkg::env.edge_drive();
+      drive_ports();
+    end
 
-  hbd_tb_axi_wr_mem u_wr_mem (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .awvalid(axi_wr.awvalid),
-      .awready(axi_wr.awready),
-      .awaddr (axi_wr.awaddr),
-      .wvalid (axi_wr.wvalid),
-      .wready (axi_wr.wready),
-      .wdata  (axi_wr.wdata),
-      .wstrb  (axi_wr.wstrb),
-      .wlast  (axi_wr.wlast),
-      .bvalid (axi_wr.bvalid),
-      .bready (axi_wr.bready),
-      .bresp  (axi_wr.bresp),
-      .bid    (axi_wr.bid)
-  );
+  always @(hbd_tb_env_pkg::ports_event) drive_ports();
+
+  // ENV PORTS
+  // The stream driver and the slaves keep their port values and the module
+  // writes them. A signal that class code writes through a virtual interface
+  // gets a change test at every evaluation pass of the run.
+  function automatic void drive_ports();
+    hbd_tb_env_pkg::hbd_pixel_driver stream = hbd_tb_env_pkg::env.stream;
+    hbd_tb_env_pkg::hbd_axi_read_slave read_slave = hbd_tb_env_pkg::env.read_slave;
+    hbd_tb_env_pkg::hbd_axi_write_slave write_slave = hbd_tb_env_pkg::env.write_slave;
+    axis.tvalid = stream.tvalid;
+    axis.tdata = stream.tdata;
+    axis.tuser = stream.tuser;
+    axis.tlast = stream.tlast;
+    axi_rd.arready = read_slave.arready;
+    axi_rd.rvalid = read_slave.rvalid;
+    axi_rd.rdata = read_slave.rdata;
+    axi_rd.rresp = read_slave.rresp;
+    axi_rd.rlast = read_slave.rlast;
+    axi_rd.rid = read_slave.rid;
+    axi_wr.awready = write_slave.awready;
+    axi_wr.wready = write_slave.wready;
+    axi_wr.bvalid = write_slave.bvalid;
+    axi_wr.bresp = write_slave.bresp;
+    axi_wr.bid = write_slave.bid;
+  endfunction
 
   // START
   initial begin
@@ -144,8 +148,9 @@ module tb_top #(
       $display("%s: 0 passed, 1 failed", test);
       $finish;
     end
-    hbd_tb_env_pkg::env_start(apb, axis, axi_wr, pins, test, cases, out, seed, PIXEL_W, TILE_MAX,
-                              LANES, TREES, DEPTH, budget);
+    hbd_tb_env_pkg::env_start(apb, axis, axi_rd, axi_wr, pins, test, cases, out, seed, PIXEL_W,
+                              TILE_MAX, LANES, TREES, DEPTH, budget);
+    drive_ports();
     hbd_tb_env_pkg::wait_start();
     hbd_tb_tests_pkg::run_test(test);
     hbd_tb_env_pkg::test_done();

@@ -58,7 +58,7 @@ results in `doc/physical.rst`. Software sees the block through
 | path | contents |
 |---|---|
 | `rtl/` | RTL, one module per file, `rtl/include/` localparam include files, `rtl/*.f` file lists, `rtl/gen/` the log2 table generator |
-| `dv/tb/` | top-level testbench (interfaces, env package, AXI memory models, tests in `dv/tb/tests/`, file list `tb.f`) |
+| `dv/tb/` | top-level testbench (interfaces, env package with the AXI memory slaves, tests in `dv/tb/tests/`, file list `tb.f`) |
 | `dv/model/`, `dv/py/` | C reference model, NumPy stimulus, model-image builder and onnxruntime scorer |
 | `dv/unit/`, `dv/bind/` | unit testbenches with their own C references, bound checkers |
 | `dv/coverage/`, `dv/mutants/`, `dv/accuracy/`, `dv/gate/` | coverage flow, mutation table and runner, accuracy run, gate-level runs |
