@@ -123,6 +123,62 @@ stream driver do not write their ports through virtual interfaces, because
 Verilator tests every signal that class code writes that way for a change at
 every evaluation pass.
 
+The logs of every test of the small, default, middle and large sets
+(73, 73, 5 and 6 tests) are the same as those of the env before this change,
+line for line apart from Verilator's closing report, so every check count is
+unchanged. We measured the user CPU of three tests on the binaries that
+``dv/tb/run.sh small`` and ``dv/tb/run.sh default`` build, running the
+binaries before and after the change side by side three times, so that both
+saw the same load on the shared machine. Each run had the arguments that
+``dv/tb/run.sh`` passes and was timed by ``/usr/bin/time``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - build
+     - before (s)
+     - after (s)
+   * - ``main``
+     - small
+     - 4.62, 4.49, 5.40
+     - 4.45, 4.27, 4.85
+   * - ``stress``
+     - small
+     - 13.69, 13.23, 15.98
+     - 12.68, 12.03, 14.07
+   * - ``records_hold``
+     - small
+     - 1.46, 1.24, 1.50
+     - 1.14, 1.03, 1.42
+   * - ``main``
+     - default
+     - 17.66, 14.88, 15.73
+     - 16.69, 14.09, 15.61
+   * - ``stress``
+     - default
+     - 20.84, 23.19, 24.66
+     - 19.63, 22.27, 23.19
+   * - ``records_hold``
+     - default
+     - 2.32, 2.20, 2.33
+     - 2.18, 2.56, 2.29
+
+The env took 1 to 22 % less CPU in 17 of the 18 pairs. One pair of
+``records_hold`` at the default build took 16 % more, so that test shows no
+clear change. Two side-by-side runs of ``main``, ``glitch`` and ``rate`` at
+the large build took between the same and 10 % less CPU after the change. A
+profile of ``main`` at the small build (``perf record``) puts most of the
+remaining time in the block's own evaluation and its bound checkers. The coroutine switches of waiting threads, about a tenth of the
+run before the change, have mostly gone, and the polls of ``WAIT_FOR`` in
+test code are what remains of them.
+
+The earlier C++ sequencer was measured about 1.5 times faster than the env
+before this change (``main`` at the small build, 8.2 to 8.6 s against 12.1
+to 12.7 s). Those figures came from another run of the shared machine and do
+not compare with the table. The sequencer is no longer in the tree, so that
+comparison was not repeated.
+
 Rules and limits that follow from this:
 
 - Test code must not use ``#0``, which would let it run after the edge
@@ -136,6 +192,11 @@ Rules and limits that follow from this:
 - The APB master still writes its port through its virtual interface,
   because the reset tests drive the APB themselves, and so does the reset
   logic, whose changes can fall between edges.
+- A thread woken by a change of ``rst_n`` that the env makes 1 ps after an
+  edge (the reset tests wait on its falling edge) runs once the edge process
+  has finished that step. This holds because the process runs to its next
+  wait without being interrupted, which the language allows a simulator not
+  to do.
 - ``records_log()`` returns the last 1,024 checked records, oldest first.
 
 Accuracy
