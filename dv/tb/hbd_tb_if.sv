@@ -1,4 +1,4 @@
-// The drivers write these signals directly, 1 ps after the edge they were
+// The env writes these signals directly, 1 ps after the edge they were
 // decided at, so the block takes them at the next edge. A clocking-block drive
 // would land on that edge itself and come one cycle late.
 
