@@ -126,7 +126,8 @@ every evaluation pass.
 The logs of every test of the small, default, middle and large sets
 (73, 73, 5 and 6 tests) are the same as those of the env before this change,
 line for line apart from Verilator's closing report, so every check count is
-unchanged. We measured the user CPU of three tests on the binaries that
+unchanged. The small and default sets give the same logs again when built
+with ``TB_COVERAGE=1``. We measured the user CPU of three tests on the binaries that
 ``dv/tb/run.sh small`` and ``dv/tb/run.sh default`` build, running the
 binaries before and after the change side by side three times, so that both
 saw the same load on the shared machine. Each run had the arguments that
