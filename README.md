@@ -58,7 +58,7 @@ results in `doc/physical.rst`. Software sees the block through
 | path | contents |
 |---|---|
 | `rtl/` | RTL, one module per file, `rtl/include/` localparam include files, `rtl/*.f` file lists, `rtl/gen/` the log2 table generator |
-| `dv/tb/` | top-level testbench (interfaces, env package, AXI memory models, tests in `dv/tb/tests/`, file list `tb.f`) |
+| `dv/tb/` | top-level testbench (interfaces, env package with the AXI memory slaves, tests in `dv/tb/tests/`, file list `tb.f`) |
 | `dv/model/`, `dv/py/` | C reference model, NumPy stimulus, model-image builder and onnxruntime scorer |
 | `dv/unit/`, `dv/bind/` | unit testbenches with their own C references, bound checkers |
 | `dv/coverage/`, `dv/mutants/`, `dv/accuracy/`, `dv/gate/` | coverage flow, mutation table and runner, accuracy run, gate-level runs |
@@ -182,8 +182,7 @@ probe or by reasoning, with the document that explains it.
 - The injector's 24-frame bound is proved only in part, and the lane and feature FIFO bounds are proved only at the small, default and a four-slot build (verification notes, Formal proofs).
 - The feature queue's room for the feature stream is proved only at the small and default builds, from stream rules at the moment stream that are argued from the geometry rather than proved or checked in simulation, and at the large build it rests on the gap between bands, which no proof uses (verification notes, Formal proofs).
 - The trigger's pulse witness and the model store's RETIRING wait are covered at the small build only from states that meet the proofs' invariants. From reset they are searched at a reduced build or by an assertion expected to fail (verification notes, Formal proofs).
-- The top-level runs are about 1.5 times slower than on the earlier C++ testbench (verification notes, Top-level testbench).
+- The top-level env was measured about 1.5 times slower than the earlier C++ testbench before its waiting threads were moved onto sleepers, and that comparison was not repeated, as the C++ testbench is no longer in the tree (verification notes, Top-level testbench).
 - The four top-level builds of `make ci` compile side by side, so on a machine short of memory the kernel can kill a compile, which fails its part (verification notes, CI run time).
-- The top-level env relies on Verilator's order of processes within one edge (verification notes, Top-level testbench).
 - Mutant m14 is proved equivalent with SymbiYosys, not with eqy or mcy (verification notes, Mutation).
 - Limits found by reading the design: scrub read rate, maintenance starved by long injections, `ECC_INJ` timing, unspecified ring changes (microarchitecture, Known limits).
