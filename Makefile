@@ -8,16 +8,13 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 
-# COMPILER CACHE
-# Verilator's generated makefiles call the cache through OBJCACHE. The cache
-# base is the root, so the mutant runner's copies under build/ hit the entries
-# of the tree they were copied from.
-ifneq ($(shell command -v ccache),)
-export OBJCACHE       ?= ccache
-export CCACHE_DIR     ?= $(abspath $(BUILD_DIR))/ccache
-export CCACHE_BASEDIR ?= $(CURDIR)
-export CCACHE_MAXSIZE ?= 20G
-endif
+# COMPILER GATE AND CACHE
+# Verilator's generated makefiles run every C++ compile through OBJCACHE.
+# The gate holds a compile back while memory is short, runs it again when the
+# kernel kills it, and calls ccache when it is installed. The cache is in
+# build/ccache with the root as its base, so the mutant runner's copies
+# under build/ hit the entries of the tree they were copied from.
+export OBJCACHE := $(CURDIR)/dv/compile_gate.sh
 
 # Unit and top-level tests, each a script that ends with "N passed, M failed"
 UNIT_TESTS := wrappers mul_wide div log2 moments features lane ensemble trigger trigger_env model_store regs recorder injector

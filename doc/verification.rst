@@ -707,11 +707,122 @@ part to finish, at 1,595 s, followed by the small set (1,493 s), the mutants
 (1,199 s) and the unit half of coverage (1,123 s). The middle and large sets
 took 795 s and 830 s and the formal tasks 223 s.
 
-The four top-level parts still compile side by side at four jobs each. At
-``TB_JOBS=2`` the largest compile held 1.5 GB, so a machine whose memory is
-mostly taken, as ours is by layouts, can lose a compile to the kernel's
-out-of-memory killer, which fails that part. The old flow ran six such
-builds at once.
+Compile memory
+~~~~~~~~~~~~~~
+
+The four top-level parts still build side by side at four jobs each, beside
+the coverage, mutant and unit builds. Every C++ compile of a Verilator build
+therefore passes a gate (``dv/compile_gate.sh``), which Verilator's makefiles
+call as ``OBJCACHE``. The Makefile sets it, and ``dv/tb/run.sh``,
+``dv/coverage/run.sh`` and ``dv/mutants/run.sh`` set it when they run alone.
+
+- A compile starts only when MemAvailable, less what the running compiles
+  may still grow by, is at least 1,400 MB (``HBD_GATE_MB``). A running
+  compile counts that figure less the resident memory its processes already
+  hold. Compiles are admitted one at a time under a lock in
+  ``build/compile_gate``.
+- A compile killed by SIGKILL, which is what the out-of-memory killer sends,
+  runs again after the gate, up to three attempts. A compile error or any
+  other failure is returned at once.
+- A compile that waits 900 s (``HBD_GATE_WAIT``) while no compile of the tree
+  is running fails with a ``%Error: compile gate`` line, and so does a
+  compile killed three times. The part then fails with that line in its
+  build log, and the mutant runner reads it as a build error, never as a
+  kill.
+- The gate calls ccache when it is installed, with the cache in
+  ``build/ccache`` and the root as its base, so the run works with an empty
+  or missing HOME and the mutant runner's copies hit the entries of the tree
+  they were copied from.
+
+We measured every compile of the four top-level builds with
+``/usr/bin/time``, with ccache off, at the file groups that ``TB_JOBS=4``
+gives (``--output-groups 4``) but compiled two at a time, on the shared
+machine at a load average of 13 to 17. CPU is user plus system time summed
+over the compiles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build in ``make ci``
+     - compiles
+     - CPU
+     - largest compile
+     - four fast groups
+   * - default, coverage
+     - 35
+     - 397 s
+     - 1,051 MB
+     - 3,074 MB
+   * - small, coverage
+     - 32
+     - 450 s
+     - 902 MB
+     - 3,007 MB
+   * - middle
+     - 29
+     - 282 s
+     - 912 MB
+     - 3,099 MB
+   * - large
+     - 29
+     - 228 s
+     - 913 MB
+     - 3,082 MB
+
+The four fast groups compile together at ``-j 4``, so the last column (the
+sum of their peaks) is what one build can hold at once, and four builds side
+by side can hold about 12 GB. Verilator itself allocated at most 193 MB. The
+gate's 1,400 MB is the largest compile with a third to spare. At
+``TB_JOBS=2`` the files are larger, and the largest compile held 1.5 GB in
+an earlier run, so the figure is low there and the retry covers it.
+
+We checked the gate on unit builds run through ``make``. ``make
+test-mul_wide`` passed with every compile going through ccache. In ``make
+test-log2`` one compile (``verilated.cpp``) was killed with SIGKILL while it
+ran, the gate ran it again, and the test passed (730,970 checks).
+``dv/mutants/run.sh m25 m30`` killed both mutants on a clean baseline, and
+41 of the 56 compiles of its three copies were cache hits.
+
+The gate has limits:
+
+- It judges memory when a compile starts. Memory that another program takes
+  later, such as a detailed router growing, can still kill a compile, which
+  then depends on the retry.
+- Verilation and linking do not pass through it.
+- The lock and the running figures belong to one tree, so two trees on one
+  machine see each other only through MemAvailable.
+
+Formal run time
+~~~~~~~~~~~~~~~
+
+Each formal task has a 300 s limit in ``formal/run.sh``. With
+``FORMAL_JOBS=1`` on the shared machine at a load average of 15 to 17, all
+49 tasks passed in 1,439 s of task time (median 14 s), and seven took over
+60 s:
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - time
+   * - ``trigger:prove_default``
+     - 275 s
+   * - ``scorer:prove_default``
+     - 96 s
+   * - ``model_store:cover``
+     - 85 s
+   * - ``scorer:prove_slots4``
+     - 81 s
+   * - ``scorer:prove_small``
+     - 78 s
+   * - ``injector:reach_pixels_small``
+     - 66 s
+   * - ``features:reach_short_gap_small``
+     - 62 s
+
+These times were not taken on an idle machine, so we do not know which of
+the seven stay under 60 s there. ``trigger:prove_default`` came within 25 s
+of its limit, so a loaded machine can fail it on time alone.
 
 Two more cuts were found and are not applied:
 

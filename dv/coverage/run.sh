@@ -65,6 +65,8 @@ mkdir -p "$out/obj" "$out/logs" "$out/data" "$out/status" "$out/inputs"
 : > "$out/runs.txt"
 : > "$out/started"
 
+export OBJCACHE=${OBJCACHE:-$root/dv/compile_gate.sh}
+
 # JOB POOL
 slot() {
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 1; done

@@ -10,6 +10,7 @@ out=build/mutants
 jobs_max=${MUTANT_JOBS:-$(($(nproc) / 2))}
 [ "$jobs_max" -ge 1 ] || jobs_max=1
 limit=${MUTANT_TIMEOUT:-2400} # wall-clock seconds per test run
+export OBJCACHE=${OBJCACHE:-$root/dv/compile_gate.sh}
 check=0
 if [ "${1:-}" = --check ]; then
   check=1

@@ -91,6 +91,7 @@ else
 fi
 
 # BUILD
+export OBJCACHE=${OBJCACHE:-$root/dv/compile_gate.sh}
 binds=$(ls dv/bind/*.sv)
 mkdir -p "$obj"
 rm -f "$obj/build.rc"

@@ -183,7 +183,8 @@ probe or by reasoning, with the document that explains it.
 - The injector's 24-frame bound is proved only in part, and the lane and feature FIFO bounds are proved only at the small, default and a four-slot build, with the feature queue's bound assumed (verification notes, Formal proofs).
 - The trigger's pulse witness and the model store's RETIRING wait are searched at reduced sizes (verification notes, Formal proofs).
 - The top-level runs are about 1.5 times slower than on the earlier C++ testbench (verification notes, Top-level testbench).
-- The four top-level builds of `make ci` compile side by side, so on a machine short of memory the kernel can kill a compile, which fails its part (verification notes, CI run time).
+- The compile gate of `make ci` judges memory when a compile starts, so memory that another program takes later can still kill a compile. A compile killed three times, or held back 900 s with no compile of its tree running, fails its part (verification notes, CI run time).
+- The trigger proof at the default build took 275 s of its 300 s limit with `FORMAL_JOBS=1` at a load average of 15, and the task times on an idle machine are not measured (verification notes, CI run time).
 - The top-level env relies on Verilator's order of processes within one edge (verification notes, Top-level testbench).
 - Mutant m14 is proved equivalent with SymbiYosys, not with eqy or mcy (verification notes, Mutation).
 - Limits found by reading the design: scrub read rate, maintenance starved by long injections, `ECC_INJ` timing, unspecified ring changes (microarchitecture, Known limits).
