@@ -687,10 +687,11 @@ every run of the missing set, as it should.
 
 Coverage costs most in the build. Every coverage point is registered by one
 function in one file (``_configure_coverage``, 9,398 calls at the small
-build), which is compiled at ``-O2`` with the rest and took 247 s of the
+build), which was compiled at ``-O2`` with the rest and took 247 s of the
 small build's 328 s of cold (``__Slow``) code, against 26 s for all cold code
-without coverage. Grouping cannot split that file, so it bounds the coverage
-build at any ``TB_JOBS``.
+without coverage. Grouping cannot split that file, so it bounded the coverage
+build at any ``TB_JOBS`` until the cold code moved to ``-O0`` (Cold code,
+below).
 
 Sharing the two sets removes the plain default and small builds (512 s of
 CPU measured at the small build, about 650 s expected at the default build
@@ -792,6 +793,43 @@ The gate has limits:
 - The lock and the running figures belong to one tree, so two trees on one
   machine see each other only through MemAvailable.
 
+Cold code
+~~~~~~~~~
+
+The cold code of a coverage build (``OPT_SLOW``), which holds construction,
+coverage registration, time-0 settling and final code, is compiled at
+``-O0`` and the rest at ``-O2``. The levels are passed to Verilator's
+makefile, because ``-CFLAGS`` comes last on the compile line and overrides
+them. In the coverage build the C model and the other C files, whose rule
+puts ``OPT_FAST`` last, were compiled at the makefile's ``-Os`` before and
+are at ``-O2`` now. The plain builds keep their flags. We built the small
+coverage model both ways as above and ran ``main``, ``accuracy`` and
+``stress`` on each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cold code at
+     - compile CPU
+     - of which cold code
+     - longest compile
+   * - ``-O2``
+     - 450 s
+     - 154 s
+     - 118 s (the group that registers the coverage points)
+   * - ``-O0``
+     - 314 s
+     - 14 s
+     - 67 s (a fast group)
+
+The three tests passed with the same check counts on both models (2,114,
+6,134 and 6,139 passed, 0 failed), their simulations took the same CPU
+within 2 %, and their coverage data files were byte for byte the same, so
+every coverage figure of those tests is unchanged. ``TB_COVERAGE=1
+TB_JOBS=2 dv/tb/run.sh small main`` then built through the gate with the
+cold code at ``-O0``, passed, and wrote the same coverage data again. The
+default coverage build spends less in cold code (89 s of 397 s).
+
 Formal run time
 ~~~~~~~~~~~~~~~
 
@@ -824,12 +862,8 @@ These times were not taken on an idle machine, so we do not know which of
 the seven stay under 60 s there. ``trigger:prove_default`` came within 25 s
 of its limit, so a loaded machine can fail it on time alone.
 
-Two more cuts were found and are not applied:
+One more cut was found and is not applied:
 
-- The cold code of a coverage build (``OPT_SLOW``) can be compiled at
-  ``-O0``, because it holds only construction, coverage registration, time-0
-  settling and final code. Its effect on the coverage build has not been
-  measured yet, so the change is left for a later run.
 - The unit tests of ``make test`` and the unit half of the coverage flow
   build the same testbenches twice, once plain and once with coverage. They
   could share one coverage build as the top-level sets do, but the unit

@@ -41,11 +41,17 @@ mkdir -p "$out"
 # TB_COVERAGE=1 builds the model with line and cover-point coverage in a
 # folder of its own, and every test writes its data beside its log for
 # dv/coverage/run.sh, so CI builds and runs the default and small sets once.
+# The cold code of a coverage model (construction, coverage registration,
+# time-0 settling and final code) is built at -O0, which saves most of its
+# compile time. The levels go to Verilator's makefile, because -CFLAGS comes
+# last on the compile line and would override them.
 coverage_build=()
+optimize=(-CFLAGS -O2)
 if [ "${TB_COVERAGE:-0}" = 1 ]; then
   obj=$out/obj_coverage
   coverage_build=(--coverage-line --coverage-user dv/coverage/tb_off.vlt
     dv/coverage/exit_hook.cpp -LDFLAGS -Wl,--wrap=exit)
+  optimize=(-MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0)
 fi
 if [ ! -f "$flist" ]; then
   echo "no file list $flist"
@@ -99,7 +105,7 @@ verilator --binary --timing --assert -j "${TB_JOBS:-0}" -Wno-fatal --timescale 1
   --x-initial unique --x-assign unique \
   --top-module tb_top --Mdir "$obj" -o Vtb_top "${coverage_build[@]}" \
   -f "$flist" -f dv/tb/tb.f $binds \
-  -CFLAGS "-O2 -std=c++20 -I$root/dv/model -I$root/sw -I$root/dv/tb" \
+  "${optimize[@]}" -CFLAGS "-std=c++20 -I$root/dv/model -I$root/sw -I$root/dv/tb" \
   -LDFLAGS -lquadmath \
   > "$out/build.log" 2>&1 || {
   echo 1 > "$obj/build.rc"
