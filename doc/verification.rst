@@ -792,6 +792,11 @@ The gate has limits:
 - Verilation and linking do not pass through it.
 - The lock and the running figures belong to one tree, so two trees on one
   machine see each other only through MemAvailable.
+- Every compile waits for the same 1,400 MB, so a small one is held back as
+  long as the largest. The compile peaks of the unit, coverage and mutant
+  builds were not measured.
+- ``make ci`` was not run with the gate and the ``-O0`` cold code, so its
+  wall time above predates both.
 
 Cold code
 ~~~~~~~~~
@@ -828,7 +833,8 @@ within 2 %, and their coverage data files were byte for byte the same, so
 every coverage figure of those tests is unchanged. ``TB_COVERAGE=1
 TB_JOBS=2 dv/tb/run.sh small main`` then built through the gate with the
 cold code at ``-O0``, passed, and wrote the same coverage data again. The
-default coverage build spends less in cold code (89 s of 397 s).
+default coverage build, measured the same way, fell from 397 s to 320 s of
+compile CPU (cold code 89 s to 14 s). Its tests were not run on that model.
 
 Formal run time
 ~~~~~~~~~~~~~~~
