@@ -782,7 +782,11 @@ test-mul_wide`` passed with every compile going through ccache. In ``make
 test-log2`` one compile (``verilated.cpp``) was killed with SIGKILL while it
 ran, the gate ran it again, and the test passed (730,970 checks).
 ``dv/mutants/run.sh m25 m30`` killed both mutants on a clean baseline, and
-41 of the 56 compiles of its three copies were cache hits.
+41 of the 56 compiles of its three copies were cache hits. A clean clone
+passed ``make test-mul_wide`` with an empty HOME, its 15 compiles went to
+its own ``build/ccache`` and HOME stayed empty. Rebuilt from scratch with
+HOME unset, the same clone passed again with all 15 compiles found in that
+cache.
 
 The gate has limits:
 
