@@ -889,10 +889,11 @@ every run of the missing set, as it should.
 
 Coverage costs most in the build. Every coverage point is registered by one
 function in one file (``_configure_coverage``, 9,398 calls at the small
-build), which is compiled at ``-O2`` with the rest and took 247 s of the
+build), which was compiled at ``-O2`` with the rest and took 247 s of the
 small build's 328 s of cold (``__Slow``) code, against 26 s for all cold code
-without coverage. Grouping cannot split that file, so it bounds the coverage
-build at any ``TB_JOBS``.
+without coverage. Grouping cannot split that file, so it bounded the coverage
+build at any ``TB_JOBS`` until the cold code moved to ``-O0`` (Cold code,
+below).
 
 Sharing the two sets removes the plain default and small builds (512 s of
 CPU measured at the small build, about 650 s expected at the default build
@@ -909,18 +910,172 @@ part to finish, at 1,595 s, followed by the small set (1,493 s), the mutants
 (1,199 s) and the unit half of coverage (1,123 s). The middle and large sets
 took 795 s and 830 s and the formal tasks 223 s.
 
-The four top-level parts still compile side by side at four jobs each. At
-``TB_JOBS=2`` the largest compile held 1.5 GB, so a machine whose memory is
-mostly taken, as ours is by layouts, can lose a compile to the kernel's
-out-of-memory killer, which fails that part. The old flow ran six such
-builds at once.
+Compile memory
+~~~~~~~~~~~~~~
 
-Two more cuts were found and are not applied:
+The four top-level parts still build side by side at four jobs each, beside
+the coverage, mutant and unit builds. Every C++ compile of a Verilator build
+therefore passes a gate (``dv/compile_gate.sh``), which Verilator's makefiles
+call as ``OBJCACHE``. The Makefile sets it, and ``dv/tb/run.sh``,
+``dv/coverage/run.sh`` and ``dv/mutants/run.sh`` set it when they run alone.
 
-- The cold code of a coverage build (``OPT_SLOW``) can be compiled at
-  ``-O0``, because it holds only construction, coverage registration, time-0
-  settling and final code. Its effect on the coverage build has not been
-  measured yet, so the change is left for a later run.
+- A compile starts only when MemAvailable, less what the running compiles
+  may still grow by, is at least 1,400 MB (``HBD_GATE_MB``). A running
+  compile counts that figure less the resident memory its processes already
+  hold. Compiles are admitted one at a time under a lock in
+  ``build/compile_gate``.
+- A compile killed by SIGKILL, which is what the out-of-memory killer sends,
+  runs again after the gate, up to three attempts. A compile error or any
+  other failure is returned at once.
+- A compile that waits 900 s (``HBD_GATE_WAIT``) while no compile of the tree
+  is running fails with a ``%Error: compile gate`` line, and so does a
+  compile killed three times. The part then fails with that line in its
+  build log, and the mutant runner reads it as a build error, never as a
+  kill.
+- The gate calls ccache when it is installed, with the cache in
+  ``build/ccache`` and the root as its base, so the run works with an empty
+  or missing HOME and the mutant runner's copies hit the entries of the tree
+  they were copied from.
+
+We measured every compile of the four top-level builds with
+``/usr/bin/time``, with ccache off, at the file groups that ``TB_JOBS=4``
+gives (``--output-groups 4``) but compiled two at a time, on the shared
+machine at a load average of 13 to 17. CPU is user plus system time summed
+over the compiles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build in ``make ci``
+     - compiles
+     - CPU
+     - largest compile
+     - four fast groups
+   * - default, coverage
+     - 35
+     - 397 s
+     - 1,051 MB
+     - 3,074 MB
+   * - small, coverage
+     - 32
+     - 450 s
+     - 902 MB
+     - 3,007 MB
+   * - middle
+     - 29
+     - 282 s
+     - 912 MB
+     - 3,099 MB
+   * - large
+     - 29
+     - 228 s
+     - 913 MB
+     - 3,082 MB
+
+The four fast groups compile together at ``-j 4``, so the last column (the
+sum of their peaks) is what one build can hold at once, and four builds side
+by side can hold about 12 GB. Verilator itself allocated at most 193 MB. The
+gate's 1,400 MB is the largest compile with a third to spare. At
+``TB_JOBS=2`` the files are larger, and the largest compile held 1.5 GB in
+an earlier run, so the figure is low there and the retry covers it.
+
+We checked the gate on unit builds run through ``make``. ``make
+test-mul_wide`` passed with every compile going through ccache. In ``make
+test-log2`` one compile (``verilated.cpp``) was killed with SIGKILL while it
+ran, the gate ran it again, and the test passed (730,970 checks).
+``dv/mutants/run.sh m25 m30`` killed both mutants on a clean baseline, and
+41 of the 56 compiles of its three copies were cache hits. A clean clone
+passed ``make test-mul_wide`` with an empty HOME, its 15 compiles went to
+its own ``build/ccache`` and HOME stayed empty. Rebuilt from scratch with
+HOME unset, the same clone passed again with all 15 compiles found in that
+cache.
+
+The gate has limits:
+
+- It judges memory when a compile starts. Memory that another program takes
+  later, such as a detailed router growing, can still kill a compile, which
+  then depends on the retry.
+- Verilation and linking do not pass through it.
+- The lock and the running figures belong to one tree, so two trees on one
+  machine see each other only through MemAvailable.
+- Every compile waits for the same 1,400 MB, so a small one is held back as
+  long as the largest. The compile peaks of the unit, coverage and mutant
+  builds were not measured.
+- ``make ci`` was not run with the gate and the ``-O0`` cold code, so its
+  wall time above predates both.
+
+Cold code
+~~~~~~~~~
+
+The cold code of a coverage build (``OPT_SLOW``), which holds construction,
+coverage registration, time-0 settling and final code, is compiled at
+``-O0`` and the rest at ``-O2``. The levels are passed to Verilator's
+makefile, because ``-CFLAGS`` comes last on the compile line and overrides
+them. In the coverage build the C model and the other C files, whose rule
+puts ``OPT_FAST`` last, were compiled at the makefile's ``-Os`` before and
+are at ``-O2`` now. The plain builds keep their flags. We built the small
+coverage model both ways as above and ran ``main``, ``accuracy`` and
+``stress`` on each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cold code at
+     - compile CPU
+     - of which cold code
+     - longest compile
+   * - ``-O2``
+     - 450 s
+     - 154 s
+     - 118 s (the group that registers the coverage points)
+   * - ``-O0``
+     - 314 s
+     - 14 s
+     - 67 s (a fast group)
+
+The three tests passed with the same check counts on both models (2,114,
+6,134 and 6,139 passed, 0 failed), their simulations took the same CPU
+within 2 %, and their coverage data files were byte for byte the same, so
+every coverage figure of those tests is unchanged. ``TB_COVERAGE=1
+TB_JOBS=2 dv/tb/run.sh small main`` then built through the gate with the
+cold code at ``-O0``, passed, and wrote the same coverage data again. The
+default coverage build, measured the same way, fell from 397 s to 320 s of
+compile CPU (cold code 89 s to 14 s). Its tests were not run on that model.
+
+Formal run time
+~~~~~~~~~~~~~~~
+
+Each formal task has a 300 s limit in ``formal/run.sh``. With
+``FORMAL_JOBS=1`` on the shared machine at a load average of 15 to 17, all
+49 tasks passed in 1,439 s of task time (median 14 s), and seven took over
+60 s:
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - time
+   * - ``trigger:prove_default``
+     - 275 s
+   * - ``scorer:prove_default``
+     - 96 s
+   * - ``model_store:cover``
+     - 85 s
+   * - ``scorer:prove_slots4``
+     - 81 s
+   * - ``scorer:prove_small``
+     - 78 s
+   * - ``injector:reach_pixels_small``
+     - 66 s
+   * - ``features:reach_short_gap_small``
+     - 62 s
+
+These times were not taken on an idle machine, so we do not know which of
+the seven stay under 60 s there. ``trigger:prove_default`` came within 25 s
+of its limit, so a loaded machine can fail it on time alone.
+
+One more cut was found and is not applied:
+
 - The unit tests of ``make test`` and the unit half of the coverage flow
   build the same testbenches twice, once plain and once with coverage. They
   could share one coverage build as the top-level sets do, but the unit
