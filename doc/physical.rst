@@ -574,6 +574,36 @@ table, and a unit whose RTL changed later is reported at that state.
      - 23
      - 0
      - 0
+   * - ``div``
+     - main a2c80a5
+     - 41,707
+     - 0
+     - 1,169
+     - 52
+     - 1,743
+     - 19
+     - 0
+     - 0
+   * - ``ensemble``
+     - main a2c80a5
+     - 31,449
+     - 0
+     - 831
+     - 59
+     - 1,463
+     - 29
+     - 0
+     - 0
+   * - ``moments_small``
+     - main a2c80a5
+     - 36,881
+     - 0
+     - 939
+     - 53
+     - 1,515
+     - 23
+     - 0
+     - 0
 
 Every row passes. Before ``syn/pnr_sta.tcl`` sorted the paths by slack, the
 start and end points it printed were those of the first path group, which is
@@ -642,44 +672,53 @@ its ports become nets between the scorer's flops and the lane, or a die
 between the 161 um of these runs and the 250 um on which the detailed router
 ran out of memory.
 
-``scorer_lane`` is ``hbd_scorer`` with four lanes of exactly the default
-build's shape (``LANES 4``, ``TREES 64``, ``DEPTH 6``, so 16 slots a lane),
-which lays the default lane logic out inside the scorer. Its first run was
-started after the lane's third run missed. It synthesized to 109,205 cells
-and was stopped in global placement, because it could not finish within the
-working session and the machine was needed for the test runs.
-
-``scorer_small`` (``hbd_scorer`` at the small build, with the current scorer
-and lanes and ``MACRO_PLACE_HALO`` widened at the lanes' pin edges) finished
-global routing with no overflow on any layer (93,829 nets), a WC setup
-slack of 832 ps and no hold violation. Its detailed routing was stopped by
-the out-of-memory killer at 12 GB in its first pass, while the lane's
-detailed routing held another 12 GB of the machine's 24 GB. In an earlier
-run it was stopped as detailed routing began, for the same reason.
-
-The detailed router holds 3.5 to 5 GB even for the 12,000-cell units
-(``regs``, ``model_store``, ``recorder``), and about 10 GB for ``log2`` and
-``features_flux``. ``history`` was stopped by the out-of-memory killer in
-its first detailed-routing pass at 3 GB and finished when started again
-from its global-routing database.
+``div``, ``ensemble`` and ``moments_small`` (``hbd_moments`` whole at the
+small build) were laid out from scratch at main a2c80a5 with four threads
+each, ``ensemble`` and ``moments_small`` side by side and ``div`` after
+them. Each flow took 40 to 47 minutes. Detailed routing converged in three
+or four passes, in 24 to 32 minutes, with peaks of 13.7 GB (``div``),
+10.9 GB (``ensemble``) and 12.2 GB (``moments_small``). The glue logic of
+``hbd_moments`` is therefore timed after routing at the small build.
 
 ``log2`` (22,205 cells after synthesis) and ``features_flux`` (27,564)
 finished from the global-routing databases of an earlier run at the same
 RTL, side by side with three threads each. Detailed routing took 2 h 51 min
-and 2 h 49 min and eight passes (13,159 and 13,388 violations after the
-first, 194 and 233 after the fourth, none after the eighth), with peaks of
-9.6 GB and 10.3 GB.
+and 2 h 49 min and eight passes, with peaks of 9.6 GB and 10.3 GB.
 
-``div`` (40,871 cells), ``ensemble`` (30,267) and ``moments_small``
-(``hbd_moments`` whole at the small build, 37,209 cells) have finished
-global routing with no overflow at this RTL, and their detailed routing has
-not run, because two detailed routers of this size fill the machine's
-24 GB and the working session ended first. ``features_small``
-(``hbd_features`` whole at the small build, 73,032 cells) was stopped in
-placement in an earlier session, and ``scorer_lane`` in global placement
-after 55 minutes, to give the running detailed routers memory.
-``scorer_small`` was not run again. The glue logic of ``hbd_moments`` and
-``hbd_features`` is therefore still laid out in no unit.
+The detailed router's memory grows with the unit and through its first
+pass. It holds 3.5 to 5 GB for the 12,000-cell units (``regs``,
+``model_store``, ``recorder``) and 10 to 14 GB for the units of 20,000 to
+42,000 cells above. Three layouts do not fit in the machine's 24 GB:
+
+- ``features_small`` (``hbd_features`` whole at the small build, 73,032
+  cells after synthesis) finished global routing with no overflow at main
+  a2c80a5. Its detailed router, running alone with four threads, held
+  16.5 GB at 20 % of its first pass and 21.3 GB at 70 %, and was stopped by
+  the out-of-memory killer at 24.3 GB. A second run with two threads held
+  the same memory at the same point (16.1 GB at 20 %) and was stopped there,
+  because it could not fit either. The glue logic of ``hbd_features`` is
+  therefore laid out in no unit.
+- ``scorer_small`` (``hbd_scorer`` at the small build, with
+  ``MACRO_PLACE_HALO`` widened at the lanes' pin edges) finished global
+  routing with no overflow at main a2c80a5, as it had at an earlier state
+  (93,829 nets, WC setup slack 832 ps, no hold violation). Its detailed
+  router held 12.3 GB at 10 % of its first pass, more than
+  ``features_small`` at that point, and was stopped by the out-of-memory
+  killer at 20.5 GB, beside the global routing of ``features_small``. In two
+  earlier runs it was stopped at 12 GB and as detailed routing began, each
+  beside another layout.
+- ``scorer_lane`` is ``hbd_scorer`` with four lanes of exactly the default
+  build's shape (``LANES 4``, ``TREES 64``, ``DEPTH 6``, so 16 slots a lane),
+  which lays the default lane logic out inside the scorer. It synthesized to
+  109,205 cells, larger than ``scorer_small``, and both of its runs were
+  stopped in global placement to leave memory and time to the others. Its
+  detailed routing cannot be expected to fit where that of ``scorer_small``
+  did not.
+
+Closing these three needs a machine with more memory than ours, more than
+the 24.3 GB that ``features_small`` reached before the end of its first
+pass, or smaller reduced builds, which would no longer hold the default lane
+or the small build's glue logic whole.
 
 The gate-level runs are the steps of ``make gates`` on the small build at
 main 20402f7, whose netlist has 264,797 standard cells. The reset check
