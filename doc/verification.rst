@@ -318,6 +318,94 @@ persistence entries are kept whatever n is was already checked by
 ``spec_persist``, whose k = 4, n = 16 step triggers only by counting frames
 decided under n = 3.
 
+Data-path sections
+~~~~~~~~~~~~~~~~~~
+
+A second read took the sections from Build parameters to Decision sentence
+by sentence against the top-level tests and the model. Most of their rules
+reach the ports through the records, which the scoreboard compares with the
+model field by field, so the gaps were in the stimulus rather than in the
+checks. Every scored grid in CI had its origin on a multiple of T and 1, 2,
+4 or 8 tiles across. T = TILE_MAX was scored only at the small and middle
+builds, and frames 4096 pixels wide or high were only applied and discarded
+at once (``spec_apply``). No model split on features 25 to 31, and no CI
+model has a leaf above 4,000, so no score came near 2^24. The ``rules3_*``
+tests check the rules below, each against values that the test computes
+from the rule as well as against the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - test
+   * - tile-local coordinates and the tile index r * TILES_X + c with the
+       origin off a multiple of T, an odd ``GRID_Y0`` and 3, 5 or 7 tiles
+       across, pixels outside the grid on all four sides ignored, tiles
+       leaving in index order
+     - ``rules3_grid_offset``
+   * - the discarding beat adds no pixels: ``tlast`` or ``tuser`` on the last
+       beat of a tile's segment in a band's last line leaves that tile
+       unscored and one beat later scores it, a long line scores every tile
+       that ends left of the last beat, a discard below the grid scores every
+       tile, and no frame record follows
+     - ``rules3_discard_edges``
+   * - W = 4096 with the grid at the right edge, H = 4096 with ``TILES_Y`` 64,
+       and the smallest valid frame back to back with a trigger at e0 + L for
+       each
+     - ``rules3_frame_limits``
+   * - exact sums at T = TILE_MAX (a full-scale tile, M00 of 34 bits at the
+       default build) and the ends of the feature ranges: CX and CY at
+       2^23 - 2^(23 - t), VARX, VARY and abs(COV) at 2^23 (1 - 1/T)², ELONG at
+       -1 and +1, DCX at -(1 - 1/T) and the areas at one
+     - ``rules3_tile_max``
+   * - split features 0 to 31 (25 to 31 are zero for pixel frames),
+       thresholds at -2^23 and 2^23 - 1, a feature on its threshold, one LSB
+       either side and at both ends of the range
+     - ``rules3_split_slots``
+   * - scores beyond 24 bits (leaves of +32767 and -32768 in every tree,
+       bases at +-2^23), margins beyond 32 bits (class thresholds of -2^31
+       and 2^31 - 1), a margin of exactly 0 hits and -1 misses, classes from
+       ``CLASSES`` up left out of the winner
+     - ``rules3_score_limits``
+   * - a history reset requested by each geometry field alone and by no
+       other field, an unchanged geometry or a refused set, and DLOGMIN
+       taken over exactly the last 8 accepted frames, leaving out an empty
+       entry and taking its default with no non-empty entry
+     - ``rules3_history_fields``
+   * - the edges of the pixel rules: p at ``PEDESTAL`` - 1, ``PEDESTAL`` and
+       ``PEDESTAL`` + 1, I at ``BRIGHT_THR`` and ``BRIGHT_THR`` + 1, p at
+       ``SAT_LEVEL`` - 1 and ``SAT_LEVEL``, with and without bits above
+       ``PIXEL_W``
+     - ``rules3_pixel_levels``
+   * - ties to even in the division features: CX and CY exactly half way
+       next to an even and an odd value, DCX and DCY as negative ties
+     - ``rules3_round_ties``
+
+These rules of the same sections are still unchecked at the top level:
+
+- T = 1,024 at the large build and whole 4096 x 4096 frames. The large CI
+  set leaves the ``rules3_*`` tests out for their run time, and
+  ``full4k`` runs outside CI;
+- the tie rule of the log2 features, because the model rounds the exact
+  logarithm (see Features);
+- ``trigger_o`` and ``irq_o`` being registered, which a zero-delay RTL
+  simulation cannot tell from a combinational output;
+- late decisions and the next-edge case of a reset release, listed above
+  and under Errors and resets.
+
+The closed forms of ``rules3_tile_max``, ``rules3_round_ties`` and
+``rules3_pixel_levels`` and the tile sets of ``rules3_discard_edges`` were
+also computed with the C model outside the testbench, at 12 and 16 bits and
+T = 64, 512 and 1,024, and the model gave the same values. The expected
+values of the other ``rules3_*`` tests were not set against the model that
+way.
+
+No simulation of the ``rules3_*`` tests has run yet. Both testbench builds
+were stopped by the out-of-memory killer beside two layouts, and no build
+slot was free afterwards. The tests pass slang and Verilator's lint with
+the rest of the testbench, no deliberate test bug has been run against them
+and they are not in ``dv/known_failures.txt``, because no outcome is known.
+
 Timing that tests measure on a repeat
 -------------------------------------
 
