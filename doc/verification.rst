@@ -393,12 +393,15 @@ These rules of the same sections are still unchecked at the top level:
 - late decisions and the next-edge case of a reset release, listed above
   and under Errors and resets.
 
-The closed forms of ``rules3_tile_max``, ``rules3_round_ties`` and
-``rules3_pixel_levels`` and the tile sets of ``rules3_discard_edges`` were
-also computed with the C model outside the testbench, at 12 and 16 bits and
-T = 64, 512 and 1,024, and the model gave the same values. The expected
-values of the other ``rules3_*`` tests were not set against the model that
-way.
+Most values that these tests compute themselves were also computed with
+the C model outside the testbench, at 12 and 16 bits, and the model gave
+the same values: the closed forms at T = 64, 512 and 1,024, the ties, the
+pixel-level counts, the marker features of every grid, the tiles scored
+before each discard, the 8-frame window and the scores of the two limit
+models and of the split vectors at the small and default shapes. The
+history flags of each apply, the winners and hits of the threshold sets and
+the trigger count of the smallest frames were not set against the model
+that way.
 
 No simulation of the ``rules3_*`` tests has run yet. Both testbench builds
 were stopped by the out-of-memory killer beside two layouts, and no build
