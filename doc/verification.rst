@@ -383,9 +383,9 @@ from the rule as well as against the model.
 
 These rules of the same sections are still unchecked at the top level:
 
-- T = 1,024 at the large build and whole 4096 x 4096 frames. The large CI
-  set leaves the ``rules3_*`` tests out for their run time, and
-  ``full4k`` runs outside CI;
+- T = 1,024 at the large build and whole 4096 x 4096 frames, because
+  ``rules3_tile_max`` runs at the large build only by name and ``full4k``
+  runs outside CI;
 - the tie rule of the log2 features, because the model rounds the exact
   logarithm (see Features);
 - ``trigger_o`` and ``irq_o`` being registered, which a zero-delay RTL
@@ -406,8 +406,10 @@ that way.
 No simulation of the ``rules3_*`` tests has run yet. Both testbench builds
 were stopped by the out-of-memory killer beside two layouts, and no build
 slot was free afterwards. The tests pass slang and Verilator's lint with
-the rest of the testbench, no deliberate test bug has been run against them
-and they are not in ``dv/known_failures.txt``, because no outcome is known.
+the rest of the testbench. No deliberate test bug has been run against
+them, and they are neither in the CI sets of ``dv/tb/run.sh`` nor in
+``dv/known_failures.txt``, because no outcome is known. They run by name
+(``dv/tb/run.sh small rules3_grid_offset``).
 
 Timing that tests measure on a repeat
 -------------------------------------
