@@ -383,9 +383,9 @@ from the rule as well as against the model.
 
 These rules of the same sections are still unchecked at the top level:
 
-- T = 1,024 at the large build and whole 4096 x 4096 frames, because
-  ``rules3_tile_max`` runs at the large build only by name and ``full4k``
-  runs outside CI;
+- T = 1,024 at the large build and whole 4096 x 4096 frames, because the
+  large CI set leaves ``rules3_tile_max`` out and ``full4k`` runs outside
+  CI;
 - the tie rule of the log2 features, because the model rounds the exact
   logarithm (see Features);
 - ``trigger_o`` and ``irq_o`` being registered, which a zero-delay RTL
@@ -403,13 +403,72 @@ history flags of each apply, the winners and hits of the threshold sets and
 the trigger count of the smallest frames were not set against the model
 that way.
 
-No simulation of the ``rules3_*`` tests has run yet. Both testbench builds
-were stopped by the out-of-memory killer beside two layouts, and no build
-slot was free afterwards. The tests pass slang and Verilator's lint with
-the rest of the testbench. No deliberate test bug has been run against
-them, and they are neither in the CI sets of ``dv/tb/run.sh`` nor in
-``dv/known_failures.txt``, because no outcome is known. They run by name
-(``dv/tb/run.sh small rules3_grid_offset``).
+Every ``rules3_*`` test passed at the small and default builds with no
+assertion error. The binaries were built from the same sources and
+Verilator options as ``dv/tb/run.sh`` but at ``-O1`` with split output
+files, because two earlier builds by the script were stopped by the
+out-of-memory killer beside two layouts. They ran with the plusargs and
+seeds of the script. CPU time is the simulation's own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - small: checks, CPU
+     - default: checks, CPU
+   * - ``rules3_grid_offset``
+     - 672 passed, 1.3 s
+     - 793 passed, 4.8 s
+   * - ``rules3_discard_edges``
+     - 548 passed, 1.6 s
+     - 543 passed, 3.5 s
+   * - ``rules3_frame_limits``
+     - 714 passed, 1.4 s
+     - 714 passed, 3.2 s
+   * - ``rules3_tile_max``
+     - 162 passed, 0.1 s
+     - 166 passed, 8.3 s
+   * - ``rules3_score_limits``
+     - 200 passed, 0.2 s
+     - 203 passed, 0.9 s
+   * - ``rules3_split_slots``
+     - 188 passed, 0.1 s
+     - 189 passed, 0.5 s
+   * - ``rules3_history_fields``
+     - 668 passed, 1.1 s
+     - 688 passed, 2.7 s
+   * - ``rules3_pixel_levels``
+     - 128 passed, 0.1 s
+     - 130 passed, 0.5 s
+   * - ``rules3_round_ties``
+     - 130 passed, 0.1 s
+     - 130 passed, 0.5 s
+
+The deliberate test bugs below were applied together to one copy of the
+RTL at the small build and never to the product. Each made its test fail
+through the test's own checks as well as through the record comparison.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - old text
+     - new text
+     - result
+   * - ``rtl/hbd_ingress.v``
+     - ``{1'b0, frm_x0}``
+     - ``{1'b0, frm_x0 & ~{{(DIM_W-6){1'b0}}, 6'h3F}}``
+     - ``rules3_grid_offset`` 150 failed: tile peaks and centroids moved
+       by the origin below a multiple of 64
+   * - ``rtl/hbd_div.v``
+     - ``div_q_end[0] & ((|div_rem_end) | div_q_end[1])``
+     - ``div_q_end[0]``
+     - ``rules3_round_ties`` 10 failed: ties rounded away from zero
+   * - ``rtl/hbd_ensemble.v``
+     - ``ens_high_used_s4 && (ens_high_margin_s4 > ens_low_margin_s4)``
+     - ``(ens_high_margin_s4 > ens_low_margin_s4)``
+     - ``rules3_score_limits`` 16 failed: class 2 won a two-class model and
+       the frame triggered
 
 Timing that tests measure on a repeat
 -------------------------------------

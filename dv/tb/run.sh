@@ -19,7 +19,9 @@ rules_ring_rd rules_inject_edge rules_inject_handover rules_ready_find \
 errors_load_read errors_inject_read errors_write errors_stream errors_registers errors_image \
 errors_ecc errors_reset \
 rules2_read_edge rules2_apply_inject rules2_ctrl_bits rules2_status_behind rules2_load_busy \
-rules2_write_response rules2_frame_length"
+rules2_write_response rules2_frame_length \
+rules3_grid_offset rules3_discard_edges rules3_frame_limits rules3_tile_max rules3_score_limits \
+rules3_split_slots rules3_history_fields rules3_pixel_levels rules3_round_ties"
 # The middle and large builds run a short set, which covers their parameters
 # at the top level without repeating every case of the default build.
 case $build in

@@ -176,7 +176,6 @@ probe or by reasoning, with the document that explains it.
 - The model bounds the scrubber instead of timing it, so `scrub` would miss an uncounted scrub correction (verification notes, Reference model).
 - STATUS and the counters are bounded rather than predicted for a few edges after a frame starts or ends, around a pixel decision and during an injection, and polls for the end of a load are not compared with the model (verification notes, Reference model).
 - Some rules of the specification are still checked by no top-level test, among them T = 1,024 at the large build and whole 4096 x 4096 frames in CI (verification notes, Top-level rules).
-- The `rules3_*` tests of the data-path rules have not been simulated yet, so their outcome on the RTL is not known and they are not in the CI sets (verification notes, Top-level rules).
 - Several tests rely on a timing measured at the ports repeating on a second run (verification notes, Timing that tests measure on a repeat).
 - The next-edge case of a reset release inside the synchronizer's recovery time, a reset pulse between edges and an APB access phase with pready low are not tested (verification notes, Errors and resets).
 - A one-edge reset through `reset_with` delays its release beats and early APB access and leaves their flags for the next reset (verification notes, Errors and resets).
