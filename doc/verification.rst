@@ -404,11 +404,13 @@ the trigger count of the smallest frames were not set against the model
 that way.
 
 Every ``rules3_*`` test passed at the small and default builds with no
-assertion error. The binaries were built from the same sources and
-Verilator options as ``dv/tb/run.sh`` but at ``-O1`` with split output
-files, because two earlier builds by the script were stopped by the
-out-of-memory killer beside two layouts. They ran with the plusargs and
-seeds of the script. CPU time is the simulation's own.
+assertion error. Two builds by ``dv/tb/run.sh`` were first stopped by the
+out-of-memory killer beside two layouts, so the figures below come from
+binaries built from the same sources and Verilator options at ``-O1`` with
+split output files, run with the plusargs and seeds of the script. CPU time
+is the simulation's own. ``dv/tb/run.sh small`` with the nine tests then
+gave the same check counts and ``9 passed, 0 failed``. The script was not
+run at the default build.
 
 .. list-table::
    :header-rows: 1
