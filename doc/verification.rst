@@ -434,6 +434,160 @@ persistence entries are kept whatever n is was already checked by
 ``spec_persist``, whose k = 4, n = 16 step triggers only by counting frames
 decided under n = 3.
 
+Data-path sections
+~~~~~~~~~~~~~~~~~~
+
+A second read took the sections from Build parameters to Decision sentence
+by sentence against the top-level tests and the model. Most of their rules
+reach the ports through the records, which the scoreboard compares with the
+model field by field, so the gaps were in the stimulus rather than in the
+checks. Every scored grid in CI had its origin on a multiple of T and 1, 2,
+4 or 8 tiles across. T = TILE_MAX was scored only at the small and middle
+builds, and frames 4096 pixels wide or high were only applied and discarded
+at once (``spec_apply``). No model split on features 25 to 31, and no CI
+model has a leaf above 4,000, so no score came near 2^24. The ``rules3_*``
+tests check the rules below, each against values that the test computes
+from the rule as well as against the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - test
+   * - tile-local coordinates and the tile index r * TILES_X + c with the
+       origin off a multiple of T, an odd ``GRID_Y0`` and 3, 5 or 7 tiles
+       across, pixels outside the grid on all four sides ignored, tiles
+       leaving in index order
+     - ``rules3_grid_offset``
+   * - the discarding beat adds no pixels: ``tlast`` or ``tuser`` on the last
+       beat of a tile's segment in a band's last line leaves that tile
+       unscored and one beat later scores it, a long line scores every tile
+       that ends left of the last beat, a discard below the grid scores every
+       tile, and no frame record follows
+     - ``rules3_discard_edges``
+   * - W = 4096 with the grid at the right edge, H = 4096 with ``TILES_Y`` 64,
+       and the smallest valid frame back to back with a trigger at e0 + L for
+       each
+     - ``rules3_frame_limits``
+   * - exact sums at T = TILE_MAX (a full-scale tile, M00 of 34 bits at the
+       default build) and the ends of the feature ranges: CX and CY at
+       2^23 - 2^(23 - t), VARX, VARY and abs(COV) at 2^23 (1 - 1/T)², ELONG at
+       -1 and +1, DCX at -(1 - 1/T) and the areas at one
+     - ``rules3_tile_max``
+   * - split features 0 to 31 (25 to 31 are zero for pixel frames),
+       thresholds at -2^23 and 2^23 - 1, a feature on its threshold, one LSB
+       either side and at both ends of the range
+     - ``rules3_split_slots``
+   * - scores beyond 24 bits (leaves of +32767 and -32768 in every tree,
+       bases at +-2^23), margins beyond 32 bits (class thresholds of -2^31
+       and 2^31 - 1), a margin of exactly 0 hits and -1 misses, classes from
+       ``CLASSES`` up left out of the winner
+     - ``rules3_score_limits``
+   * - a history reset requested by each geometry field alone and by no
+       other field, an unchanged geometry or a refused set, and DLOGMIN
+       taken over exactly the last 8 accepted frames, leaving out an empty
+       entry and taking its default with no non-empty entry
+     - ``rules3_history_fields``
+   * - the edges of the pixel rules: p at ``PEDESTAL`` - 1, ``PEDESTAL`` and
+       ``PEDESTAL`` + 1, I at ``BRIGHT_THR`` and ``BRIGHT_THR`` + 1, p at
+       ``SAT_LEVEL`` - 1 and ``SAT_LEVEL``, with and without bits above
+       ``PIXEL_W``
+     - ``rules3_pixel_levels``
+   * - ties to even in the division features: CX and CY exactly half way
+       next to an even and an odd value, DCX and DCY as negative ties
+     - ``rules3_round_ties``
+
+These rules of the same sections are still unchecked at the top level:
+
+- T = 1,024 at the large build and whole 4096 x 4096 frames, because the
+  large CI set leaves ``rules3_tile_max`` out and ``full4k`` runs outside
+  CI;
+- the tie rule of the log2 features, because the model rounds the exact
+  logarithm (see Features);
+- ``trigger_o`` and ``irq_o`` being registered, which a zero-delay RTL
+  simulation cannot tell from a combinational output;
+- late decisions and the next-edge case of a reset release, listed above
+  and under Errors and resets.
+
+Most values that these tests compute themselves were also computed with
+the C model outside the testbench, at 12 and 16 bits, and the model gave
+the same values: the closed forms at T = 64, 512 and 1,024, the ties, the
+pixel-level counts, the marker features of every grid, the tiles scored
+before each discard, the 8-frame window and the scores of the two limit
+models and of the split vectors at the small and default shapes. The
+history flags of each apply, the winners and hits of the threshold sets and
+the trigger count of the smallest frames were not set against the model
+that way.
+
+Every ``rules3_*`` test passed at the small and default builds with no
+assertion error. Two builds by ``dv/tb/run.sh`` were first stopped by the
+out-of-memory killer beside two layouts, so the figures below come from
+binaries built from the same sources and Verilator options at ``-O1`` with
+split output files, run with the plusargs and seeds of the script. CPU time
+is the simulation's own. ``dv/tb/run.sh small`` with the nine tests then
+gave the same check counts and ``9 passed, 0 failed``. The script was not
+run at the default build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - small: checks, CPU
+     - default: checks, CPU
+   * - ``rules3_grid_offset``
+     - 672 passed, 1.3 s
+     - 793 passed, 4.8 s
+   * - ``rules3_discard_edges``
+     - 548 passed, 1.6 s
+     - 543 passed, 3.5 s
+   * - ``rules3_frame_limits``
+     - 714 passed, 1.4 s
+     - 714 passed, 3.2 s
+   * - ``rules3_tile_max``
+     - 162 passed, 0.1 s
+     - 166 passed, 8.3 s
+   * - ``rules3_score_limits``
+     - 200 passed, 0.2 s
+     - 203 passed, 0.9 s
+   * - ``rules3_split_slots``
+     - 188 passed, 0.1 s
+     - 189 passed, 0.5 s
+   * - ``rules3_history_fields``
+     - 668 passed, 1.1 s
+     - 688 passed, 2.7 s
+   * - ``rules3_pixel_levels``
+     - 128 passed, 0.1 s
+     - 130 passed, 0.5 s
+   * - ``rules3_round_ties``
+     - 130 passed, 0.1 s
+     - 130 passed, 0.5 s
+
+The deliberate test bugs below were applied together to one copy of the
+RTL at the small build and never to the product. Each made its test fail
+through the test's own checks as well as through the record comparison.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - old text
+     - new text
+     - result
+   * - ``rtl/hbd_ingress.v``
+     - ``{1'b0, frm_x0}``
+     - ``{1'b0, frm_x0 & ~{{(DIM_W-6){1'b0}}, 6'h3F}}``
+     - ``rules3_grid_offset`` 150 failed: tile peaks and centroids moved
+       by the origin below a multiple of 64
+   * - ``rtl/hbd_div.v``
+     - ``div_q_end[0] & ((|div_rem_end) | div_q_end[1])``
+     - ``div_q_end[0]``
+     - ``rules3_round_ties`` 10 failed: ties rounded away from zero
+   * - ``rtl/hbd_ensemble.v``
+     - ``ens_high_used_s4 && (ens_high_margin_s4 > ens_low_margin_s4)``
+     - ``(ens_high_margin_s4 > ens_low_margin_s4)``
+     - ``rules3_score_limits`` 16 failed: class 2 won a two-class model and
+       the frame triggered
+
 Timing that tests measure on a repeat
 -------------------------------------
 
