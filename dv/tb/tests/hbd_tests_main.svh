@@ -612,8 +612,8 @@ class hbd_tests_main;
     void'(send_beats(run, back_to_back(9)));
     void'(send_frame(scene(c, 3), traffic()));
 
-    // Discards on the last line come last, because a tile whose segment of
-    // that line ended before the discard is a case the specification leaves open.
+    // Discards on the last line come last. A tile whose segment of that line
+    // ended before the discard is checked by rules3_discard_edges.
     run = frame_beats(scene(c, 3));
     run[run.size() - 1].user = 1;
     void'(send_beats(run, back_to_back(7)));
