@@ -1201,33 +1201,44 @@ Formal run time
 ~~~~~~~~~~~~~~~
 
 Each formal task has a 300 s limit in ``formal/run.sh``. With
-``FORMAL_JOBS=1`` on the shared machine at a load average of 15 to 17, all
-49 tasks passed in 1,439 s of task time (median 14 s), and seven took over
-60 s:
+``FORMAL_JOBS=1`` on the shared machine at a load average of 15 to 17, the
+49 tasks of main a2c80a5 passed in 1,439 s of task time (median 14 s), and
+seven took over 60 s. ``formal/run.sh`` with ``FORMAL_JOBS=2`` was then run
+on the merged formal tree (59 tasks) with no layout or test on the machine.
+All 59 passed in 181 s of wall time and 316 s of task time, and none took
+more than 25 s (``scorer:reach_room_small``). The seven slow tasks:
 
 .. list-table::
    :header-rows: 1
 
    * - task
-     - time
+     - loaded, 49-task tree
+     - quiet, 59-task tree
    * - ``trigger:prove_default``
      - 275 s
+     - 0 s
    * - ``scorer:prove_default``
      - 96 s
+     - 12 s
    * - ``model_store:cover``
      - 85 s
+     - 12 s
    * - ``scorer:prove_slots4``
      - 81 s
+     - 11 s
    * - ``scorer:prove_small``
      - 78 s
+     - 11 s
    * - ``injector:reach_pixels_small``
      - 66 s
+     - 10 s
    * - ``features:reach_short_gap_small``
      - 62 s
+     - 8 s
 
-These times were not taken on an idle machine, so we do not know which of
-the seven stay under 60 s there. ``trigger:prove_default`` came within 25 s
-of its limit, so a loaded machine can fail it on time alone.
+The trigger harness changed between the two runs (its covers from invariant
+states), which accounts for most of the trigger proof's change. The other
+six differ mainly by load.
 
 One more cut was found and is not applied:
 

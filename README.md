@@ -183,6 +183,5 @@ probe or by reasoning, with the document that explains it.
 - The trigger's pulse witness and the model store's RETIRING wait are covered at the small build only from states that meet the proofs' invariants. From reset they are searched at a reduced build or by an assertion expected to fail (verification notes, Formal proofs).
 - The top-level env was measured about 1.5 times slower than the earlier C++ testbench before its waiting threads were moved onto sleepers, and that comparison was not repeated, as the C++ testbench is no longer in the tree (verification notes, Top-level testbench).
 - The compile gate of `make ci` judges memory when a compile starts, so memory that another program takes later can still kill a compile. A compile killed three times, or held back 900 s with no compile of its tree running, fails its part (verification notes, CI run time).
-- The trigger proof at the default build took 275 s of its 300 s limit with `FORMAL_JOBS=1` at a load average of 15, and the task times on an idle machine are not measured (verification notes, CI run time).
 - Mutant m14 is proved equivalent with SymbiYosys, not with eqy or mcy (verification notes, Mutation).
 - Limits found by reading the design: scrub read rate, maintenance starved by long injections, `ECC_INJ` timing, unspecified ring changes (microarchitecture, Known limits).
