@@ -1236,9 +1236,9 @@ more than 25 s (``scorer:reach_room_small``). The seven slow tasks:
      - 62 s
      - 8 s
 
-The trigger harness changed between the two runs (its covers from invariant
-states), which accounts for most of the trigger proof's change. The other
-six differ mainly by load.
+The trigger harness changed between the two runs (a cover from invariant
+states was added), and the cause of the trigger proof's change from 275 s to
+under 1 s was not analysed. Only the quiet run had the machine to itself.
 
 One more cut was found and is not applied:
 
