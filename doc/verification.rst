@@ -371,7 +371,8 @@ ps after the env's idle drive. A trial passes when:
 - an access that completes from r + 3 on behaves as usual;
 - after the release every register reads its reset value, ``irq_o``,
   ``trigger_o``, ``m_axi_awvalid`` and ``m_axi_wvalid`` are low,
-  ``s_axis_tready`` is high, ``pready`` is high in every access phase and
+  ``m_axi_arvalid`` is low unless the trial's access was a ``CTRL`` write
+  that completed (it may have started a load), ``s_axis_tready`` is high, ``pready`` is high in every access phase and
   ``PSLVERR`` follows the model, also for an unlisted offset and a write to
   ``ID``;
 - two frames after the trials are scored and recorded as the model says.
@@ -399,23 +400,52 @@ edge r + 2 count as stray. Outside the window the count must be exact, a
 tuser beat at r + 2 must start a frame and an APB read must complete at
 r + 3. The fall comes 1 ps to 2,775 ps ahead of an edge, in mid-frame, during
 a trigger pulse of 255 cycles and with a decision and records in flight,
-and ``irq_o``, ``trigger_o``, ``s_axis_tready``, ``m_axi_awvalid`` and
-``m_axi_wvalid`` are checked 1 ps after it.
+and ``irq_o``, ``trigger_o``, ``s_axis_tready``, ``m_axi_arvalid``,
+``m_axi_awvalid`` and ``m_axi_wvalid`` are checked 1 ps after it and again
+after the release. One trial in four resets for exactly one edge.
 
-These are still not tested:
+In every reset the env checks, at each edge that samples ``rst_n`` low and
+at edges r to r + 2, that ``trigger_o`` and ``irq_o`` are low,
+``s_axis_tready`` is high and ``m_axi_arvalid``, ``m_axi_awvalid`` and
+``m_axi_wvalid`` are low. The block is held in reset through edge r + 1, so
+these are its reset values, and the AXI valids are low as AXI4 requires of a
+master in reset. The specification says nothing of ``m_axi_rready`` or
+``pready`` during reset, so neither is checked there.
 
-- the next-edge case of the recovery rule. The RTL simulation has no
-  recovery time, so every rise, the one on the edge included, made that
-  edge r. A gate-level run with timing would be needed;
-- a pulse of ``rst_n`` so short that no edge samples it low, because the env
-  asserts reset for whole edges;
-- the read master's outputs during reset, because the env has no handle on
-  the AXI read port.
+``reset_pulse`` lets ``rst_n`` fall and rise again between two edges, so
+that no edge samples it low, and edge r is the first edge after the rise.
+The env resets the model and its drivers in the cycle of the pulse and
+releases them with the next edge as r. The test gives ten pulses, 1 ps to
+2,775 ps wide and placed from the start to the end of the cycle, each in
+mid-frame while the last frame's trigger pulse of 255 cycles is high and
+after a record burst has opened. Every third trial also starts a load and
+waits for ``m_axi_arvalid`` before the pulse. A trial passes when:
 
-``reset_with`` sets its early beat and APB flags only after the first edge
-in reset. After a reset of one edge its release beats therefore start at
-edge r + 4 and its first access completes at r + 5, and the flags act at the
-next reset instead. The tests that use them reset for two edges or more.
+- ``irq_o``, ``trigger_o``, ``s_axis_tready`` and the three AXI valids have
+  their reset values 1 ps after the fall and at edges r to r + 2;
+- ``m_axi_arvalid`` stays low from edge r until the next load is commanded,
+  because only loads and injections read (specification, Requests that
+  meet);
+- with the rise outside the recovery window taken as for
+  ``reset_late_release``, twelve beats from edge r give a ``CNT_STRAY`` of
+  exactly 10, or a tuser probe at r + 2 starts a frame, and an APB read
+  completes at r + 3. With the rise inside the window edge r may be the
+  next edge, so the beats start at r + 4 and all twelve must count as stray;
+- every register then reads its reset value.
+
+Two frames after the trials are scored and recorded as the model says.
+
+``reset_with`` and ``reset_pulse`` queue their release beats and set the
+early APB flag before ``rst_n`` falls, so both act for a reset of any
+length. ``reset_edges`` resets twice for exactly one edge. In the first, the
+tuser beats at r and r + 1 are ignored, the plain beats at r + 2 to r + 4
+count as stray, a tuser beat at r + 5 starts a short line, the last of the
+ten beats is transferred at r + 9 and the first read completes at r + 3. In
+the second a write completes at r + 3 and is made.
+
+The next-edge case of the recovery rule is still not tested. The RTL
+simulation has no recovery time, so every rise, the one on the edge
+included, made that edge r. A gate-level run with timing would be needed.
 
 ``reset_release`` and ``reset_edges`` check the edges from r on.
 

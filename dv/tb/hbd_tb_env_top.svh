@@ -9,17 +9,26 @@ class hbd_env;
   hbd_measure measure;
   hbd_case_loader cases;
 
+  virtual hbd_axi_rd_if rd_vif;
+
   // RESET STATE
   int rst_left = RESET_CYCLES;  // cycles rst_n is still driven low
   longint unsigned hold_until;  // drivers stay idle up to this edge
   bit stream_early;  // the next release drives beats from its first edge
   bit apb_early;  // the next release lets an access complete at edge r + 3
+  beats_t release_beats;  // queued for the next release as the reset begins
+  int release_tag;  // stream item of the last release beats
   longint unsigned released_at;  // edge r of the last release
   bit in_reset = 1'b1;
   int fall_ps;  // rst_n falls this many ps ahead of the edge, 0 for 1 ps after the edge before
   int rise_ps;  // the same for the rise
+  bit pulse_due;  // a pulse of rst_n goes in the next cycle, between two edges
+  int pulse_fall_ps;  // ps ahead of the edge after the pulse
+  int pulse_rise_ps;
+  longint unsigned pulses;
   longint unsigned rst_drive_time;
   longint unsigned period_ps;
+  bit rd_port_missing;
 
   function new(virtual hbd_apb_if apb_vif, virtual hbd_axis_if axis_vif,
                virtual hbd_axi_wr_if wr_vif, virtual hbd_pins_if pins_vif);
@@ -64,8 +73,34 @@ class hbd_env;
     stream.owner = null;
   endfunction
 
+  // OUTPUTS IN RESET
+  // Every edge that samples rst_n low, and edges r to r + 2, see the reset
+  // values, because the block is held in reset through edge r + 1. The AXI
+  // valids are low as AXI4 requires of a master in reset. Nothing is said of
+  // rready or pready there, so they are not checked.
+  function void reset_outputs(longint unsigned n);
+    bit arvalid;
+    if (!in_reset && !(released_at != 0 && n <= released_at + 2)) return;
+    if (rd_vif == null) begin
+      if (!rd_port_missing) check_fail("the env has no handle on the AXI read port");
+      rd_port_missing = 1'b1;
+      arvalid = 1'b1;
+    end else begin
+      arvalid = rd_vif.cb.arvalid;
+    end
+    `CHECK(pins.cb.trigger_o === 1'b0 && pins.cb.irq_o === 1'b0,
+           ("trigger_o %b and irq_o %b at edge %0d in reset, 0 expected", pins.cb.trigger_o,
+            pins.cb.irq_o, n))
+    `CHECK(stream.vif.cb.tready === 1'b1, ("s_axis_tready %b at edge %0d in reset, 1 expected",
+                                           stream.vif.cb.tready, n))
+    `CHECK(arvalid === 1'b0 && records.vif.cb.awvalid === 1'b0 && records.vif.cb.wvalid === 1'b0,
+           ("m_axi_arvalid %b, m_axi_awvalid %b and m_axi_wvalid %b at edge %0d in reset, 0 expected",
+            arvalid, records.vif.cb.awvalid, records.vif.cb.wvalid, n))
+  endfunction
+
   // SAMPLES OF THIS EDGE, in the order the model wants them
   function void sample(longint unsigned n);
+    reset_outputs(n);
     triggers.sample_irq();
     if (in_reset) return;
     if (apb.state == APB_ACCESS && apb.vif.cb.pready)
@@ -78,36 +113,70 @@ class hbd_env;
   endfunction
 
   // RESET
+  // The release beats are queued here, after the abort, so they survive it.
+  function void enter_reset();
+    hbd_ref_reset(ref_model);
+    apb.abort();
+    stream.abort();
+    apb.sync_running = null;
+    triggers.reset();
+    records.reset();
+    memory.wr_reset();
+    memory.write_bursts = 0;
+    in_reset = 1'b1;
+    if (release_beats.size() != 0) begin
+      hbd_axis_item it = new;
+      it.kind = ITEM_BEATS;
+      it.beats = release_beats;
+      release_tag = stream.push(it);
+      release_beats.delete();
+    end
+  endfunction
+
+  // Drivers for a release at edge r
+  function void plan_release(longint unsigned r);
+    hold_until = r - 1 + RESET_IGNORE;
+    stream.stream_from = stream_early ? r - 1 : hold_until;
+    apb.apb_from = apb_early ? r + 1 : hold_until;
+    stream_early = 1'b0;
+    apb_early = 1'b0;
+  endfunction
+
   function void reset_logic(longint unsigned n);
     if (rst_left > 0) begin
-      if (!in_reset) begin
-        hbd_ref_reset(ref_model);
-        apb.abort();
-        stream.abort();
-        apb.sync_running = null;
-        triggers.reset();
-        records.reset();
-        memory.wr_reset();
-        memory.write_bursts = 0;
-        in_reset = 1'b1;
-      end
+      if (!in_reset) enter_reset();
       rst_left--;
       drive_rst(1'b0);
-      if (rst_left == 0) begin
-        hold_until = n + 1 + RESET_IGNORE;
-        stream.stream_from = stream_early ? n + 1 : hold_until;
-        apb.apb_from = apb_early ? n + 3 : hold_until;
-        stream_early = 1'b0;
-        apb_early = 1'b0;
-      end
+      if (rst_left == 0) plan_release(n + 2);
     end else begin
       drive_rst(1'b1);
       if (in_reset) begin
         released_at = n + 1;
         hbd_ref_release(ref_model, released_at);
+      end else if (pulse_due) begin
+        start_pulse(n);
       end
       in_reset = 1'b0;
     end
+  endfunction
+
+  // rst_n falls and rises again in the cycle after edge n, so no edge
+  // samples it low and edge n + 1 is edge r.
+  function void start_pulse(longint unsigned n);
+    int fall_delay = int'(period_ps) - 1 - pulse_fall_ps;
+    int width = pulse_fall_ps - pulse_rise_ps;
+    pulse_due = 1'b0;
+    enter_reset();
+    plan_release(n + 1);
+    released_at = n + 1;
+    hbd_ref_release(ref_model, released_at);
+    pulses++;
+    fork
+      begin
+        #(fall_delay) pins.rst_n = 1'b0;
+        #(width) pins.rst_n = 1'b1;
+      end
+    join_none
   endfunction
 
   // Called 1 ps after every edge. With an offset the change moves from now to
@@ -366,15 +435,45 @@ endfunction
 // back from edge r, the first edge at which rst_n is sampled high. The first
 // APB access completes at edge r + 5, or at r + 3 with early_apb.
 task automatic reset_with(int cycles, beats_t beats, bit early_apb);
+  if (cycles <= 0 || env.in_reset || env.pulse_due) begin
+    check_fail($sformatf("reset of %0d edges asked for during a reset", cycles));
+    return;
+  end
+  env.release_beats = beats;
+  env.stream_early = beats.size() != 0;
+  env.apb_early = early_apb;
   env.rst_left = cycles;
   do @(edge_event); while (!env.in_reset);
-  if (beats.size() != 0) begin
-    void'(send_beats(beats, stream_opts()));
-    env.stream_early = 1'b1;
-  end
-  env.apb_early = early_apb;
   do @(edge_event); while (!(env.rst_left == 0 && edge_n >= env.apb.apb_from));
 endtask
+
+// A pulse of rst_n in the next cycle that no edge samples low. It falls
+// fall_ps and rises rise_ps ahead of the edge after it, which is edge r.
+// Release beats and early_apb act as in reset_with.
+task automatic reset_pulse(int fall_ps, int rise_ps, beats_t beats, bit early_apb);
+  if (rise_ps < 1 || fall_ps <= rise_ps || longint'(fall_ps) > longint'(env.period_ps) - 2 ||
+      env.in_reset || env.rst_left != 0) begin
+    check_fail($sformatf("pulse from %0d ps to %0d ps ahead of an edge asked for in a cycle of %0d ps or during a reset",
+                         fall_ps, rise_ps, env.period_ps));
+    return;
+  end
+  env.release_beats = beats;
+  env.stream_early = beats.size() != 0;
+  env.apb_early = early_apb;
+  env.pulse_fall_ps = fall_ps;
+  env.pulse_rise_ps = rise_ps;
+  env.pulse_due = 1'b1;
+  do @(edge_event); while (env.pulse_due || edge_n < env.apb.apb_from);
+endtask
+
+// Stream item of the last release beats, for last_beat_edge()
+function automatic int release_item();
+  return env.release_tag;
+endfunction
+
+function automatic longint unsigned reset_pulses();
+  return env.pulses;
+endfunction
 
 task automatic reset(int cycles);
   beats_t none;
@@ -413,6 +512,15 @@ endfunction
 
 function automatic virtual hbd_axi_wr_if axi_wr_port();
   return env.records.vif;
+endfunction
+
+// Null until the testbench top attaches it
+function automatic virtual hbd_axi_rd_if axi_rd_port();
+  return env.rd_vif;
+endfunction
+
+function automatic void attach_axi_rd(virtual hbd_axi_rd_if rd_vif);
+  env.rd_vif = rd_vif;
 endfunction
 
 // MEMORY AND BUS

@@ -12,7 +12,7 @@ review_inject_discard review_no_model review_hist_pending review_inject_decision
 review_store_rules review_inject_error review_scrub_rate records_hold records_release \
 spec_registers spec_apply spec_persist spec_ring spec_clear_edge spec_pixels spec_inject spec_meet \
 inject_refused reset_release edge_swap edge_swap_again edge_ring_config edge_status_commands edge_trigger edge_counters edge_irq_beats reset_edges \
-reset_apb reset_late_release \
+reset_apb reset_late_release reset_pulse \
 port_pprot port_axi \
 rules_load_order rules_winner_tie rules_dlog_clamp rules_reset_set \
 rules_ring_rd rules_inject_edge rules_inject_handover rules_ready_find \

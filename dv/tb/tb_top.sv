@@ -146,6 +146,7 @@ module tb_top #(
     end
     hbd_tb_env_pkg::env_start(apb, axis, axi_wr, pins, test, cases, out, seed, PIXEL_W, TILE_MAX,
                               LANES, TREES, DEPTH, budget);
+    hbd_tb_env_pkg::attach_axi_rd(axi_rd);
     hbd_tb_env_pkg::wait_start();
     hbd_tb_tests_pkg::run_test(test);
     hbd_tb_env_pkg::test_done();

@@ -394,13 +394,15 @@ class hbd_tests_edges extends hbd_tests_base;
   // the frame counts, as one accepted frame with no stray beat, and the first
   // APB read completes at r + 3. A second release takes an APB write at
   // r + 3. A third sends eight beats from r with the only tuser at r + 2 and
-  // tlast on the last, which make one short line and no stray beat.
+  // tlast on the last, which make one short line and no stray beat. Two
+  // resets of one edge repeat the beats from r and the access at r + 3.
   task reset_edges();
     hbd_case c = load_case(case_name("main256"));
     hbd_frame f = c.frames[0];
     beats_t beats;
     beats_t none;
     beats_t start;
+    beats_t one;
     beat_t beat;
     longint unsigned r;
     int unsigned accepted;
@@ -467,6 +469,46 @@ class hbd_tests_edges extends hbd_tests_base;
     `CHECK(shorts == 1 && stray == 0 && number == 1,
            ("tuser at edge r + 2: CNT_SHORT %0d, CNT_STRAY %0d and FRAME_NUM %0d, 1, 0 and 1 expected", shorts,
             stray, number))
+
+    // One-edge reset. Tuser beats at r and r + 1 are ignored, the plain
+    // beats at r + 2 to r + 4 are stray, a tuser beat at r + 5 starts a short
+    // line, and the first read completes at r + 3.
+    one.push_back(plain_beat());
+    one[0].user = 1;
+    one.push_back(plain_beat());
+    one[1].user = 1;
+    one[1].last = 1;
+    for (int i = 2; i < 10; i++) one.push_back(plain_beat());
+    one[5].user = 1;
+    one[9].last = 1;
+    reset_with(1, one, 1);
+    r = release_edge();
+    rd(REG_ID);
+    `CHECK(last_access_edge() == r + 3,
+           ("one-edge reset: first read completed at edge r + %0d, r + 3 wanted",
+            longint'(last_access_edge() - r)))
+    after_stream();
+    `CHECK(last_beat_edge(release_item()) == r + 9,
+           ("one-edge reset: last release beat at edge r + %0d, r + 9 wanted",
+            longint'(last_beat_edge(release_item()) - r)))
+    rd_value(REG_CNT_STRAY, stray);
+    rd_value(REG_CNT_SHORT, shorts);
+    rd_value(REG_FRAME_NUM, number);
+    `CHECK(stray == 3 && shorts == 1 && number == 1,
+           ("one-edge reset, beats from edge r: CNT_STRAY %0d, CNT_SHORT %0d and FRAME_NUM %0d, 3, 1 and 1 expected",
+            stray, shorts, number))
+
+    // One-edge reset with an APB write at r + 3
+    reset_with(1, none, 1);
+    r = release_edge();
+    wr(REG_IRQ_ENABLE, enable ^ 32'hFF);
+    `CHECK(last_access_edge() == r + 3,
+           ("one-edge reset: first write completed at edge r + %0d, r + 3 wanted",
+            longint'(last_access_edge() - r)))
+    rd_value(REG_IRQ_ENABLE, value);
+    `CHECK(value == (enable ^ 32'hFF),
+           ("IRQ_ENABLE 0x%08x after a write at edge r + 3 of a one-edge reset, 0x%08x expected", value,
+            enable ^ 32'hFF))
 
     // Frames after the releases
     bring_up();

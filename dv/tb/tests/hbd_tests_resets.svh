@@ -30,11 +30,16 @@ class hbd_tests_resets extends hbd_tests_base;
   int inside_from_r;
   int inside_from_next;
   int outside_exact;
+  int arvalid_high_at_fall;
+  int record_open_at_fall;
+  int mid_frame_at_fall;
+  int reads_after_release;
 
   function longint unsigned budget(string name);
     case (name)
       "reset_apb": return 600000;
       "reset_late_release": return 1500000;
+      "reset_pulse": return 1500000;
       default: return 0;
     endcase
   endfunction
@@ -43,6 +48,7 @@ class hbd_tests_resets extends hbd_tests_base;
     case (name)
       "reset_apb": reset_apb();
       "reset_late_release": reset_late_release();
+      "reset_pulse": reset_pulse();
       default: ;
     endcase
   endtask
@@ -115,16 +121,21 @@ class hbd_tests_resets extends hbd_tests_base;
   endfunction
 
   // OUTPUTS IN RESET
-  // The AXI valids follow the AXI4 rule for a master in reset.
-  function void check_reset_outputs(string when);
+  // The AXI valids follow the AXI4 rule for a master in reset. Once a load or
+  // an injection may have been commanded, arvalid is left out.
+  function void check_reset_outputs(string when, bit reads_idle = 1'b1);
     virtual hbd_pins_if pins = pins_port();
     virtual hbd_axis_if axis = axis_port();
     virtual hbd_axi_wr_if axi = axi_wr_port();
+    virtual hbd_axi_rd_if read_port = axi_rd_port();
     `CHECK(pins.irq_o === 1'b0, ("irq_o %b %s, 0 expected", pins.irq_o, when))
     `CHECK(pins.trigger_o === 1'b0, ("trigger_o %b %s, 0 expected", pins.trigger_o, when))
     `CHECK(axis.tready === 1'b1, ("s_axis_tready %b %s, 1 expected", axis.tready, when))
     `CHECK(axi.awvalid === 1'b0 && axi.wvalid === 1'b0,
            ("m_axi_awvalid %b and m_axi_wvalid %b %s, 0 expected", axi.awvalid, axi.wvalid, when))
+    if (!reads_idle) return;
+    if (read_port == null) check_fail($sformatf("no handle on the AXI read port %s", when));
+    else `CHECK(read_port.arvalid === 1'b0, ("m_axi_arvalid %b %s, 0 expected", read_port.arvalid, when))
   endfunction
 
   // Forked at the edge whose cycle rst_n falls in, which must be at least
@@ -312,7 +323,7 @@ class hbd_tests_resets extends hbd_tests_base;
       end
     end
     while (!reset_over) wait_cycles(1);
-    check_reset_outputs("after the release");
+    check_reset_outputs("after the release", !(target == 0 && write && done));
 
     if (!done) never_completed++;
     else if (done_edge < r) completed_in_reset++;
@@ -409,9 +420,7 @@ class hbd_tests_resets extends hbd_tests_base;
       int point = t % 3;
       bit in_window = rise < outside;
       bit tuser_probe = !in_window && t % 2 != 0;
-      // Two edges at least, because reset_with sets the release beats and the
-      // early APB only after the first edge in reset.
-      int cycles = rand_range(2, 5);
+      int cycles = t % 4 == 0 ? 1 : rand_range(2, 5);
       beats_t beats;
       longint unsigned r;
       int unsigned stray, shorts, number;
@@ -495,6 +504,7 @@ class hbd_tests_resets extends hbd_tests_base;
         end
         info($sformatf("release %0d ps ahead of edge r, inside the window: CNT_STRAY %0d", rise, stray));
       end
+      check_reset_outputs("after the release");
       read_every_register();
     end
     reset_offsets(0, 0);
@@ -514,6 +524,191 @@ class hbd_tests_resets extends hbd_tests_base;
     void'(send_frame(c.frames[1], traffic()));
     closing();
   endtask
+
+  // RESET PULSE BETWEEN EDGES
+  // rst_n falls and rises again within one cycle, so no edge samples it low.
+  // Asserting rst_n resets the block at once, and edge r is the first edge
+  // after the rise. Each pulse comes in mid-frame while the last frame's
+  // trigger pulse of 255 cycles is high, after a record burst has opened,
+  // and on some trials with a load reading. The outputs must be at their
+  // reset values 1 ps after the fall (the env checks edges r to r + 2), and
+  // m_axi_arvalid must stay low until the next load, since only loads and
+  // injections read. A rise outside the recovery window, taken from the
+  // layout constraints as in reset_late_release, makes the next edge r
+  // exactly, so beats are driven from r with a tuser probe on some trials
+  // and an APB read must complete at r + 3. A rise inside it may make the
+  // edge after that r, so those releases send their beats only from r + 4
+  // and must count every one as stray. Every register must then read its
+  // reset value, and frames after the pulses are scored and recorded as the
+  // model says.
+  function bit write_open();
+    virtual hbd_axi_wr_if axi = axi_wr_port();
+    return axi.cb.awvalid || axi.cb.wvalid || axi.cb.bready;
+  endfunction
+
+  function bit read_open();
+    virtual hbd_axi_rd_if read_port = axi_rd_port();
+    return read_port != null && read_port.cb.arvalid;
+  endfunction
+
+  task reset_pulse();
+    hbd_case c = load_case(case_name("main256"));
+    virtual hbd_pins_if pins = pins_port();
+    virtual hbd_axi_rd_if read_port = axi_rd_port();
+    int period = int'(clock_period());
+    int outside = period - period * 3 / 10;
+    // ps ahead of the edge after the pulse
+    int falls[$] = '{period - 2, period - 2, period - 50, outside + 200, period / 2 + 1, 1500, 3,
+                     period - 2};
+    int rises[$] = '{period - 3, outside, outside + 100, outside, period / 2, 200, 1, 1};
+    int trials = 10;
+    int inside_trials = 0;
+    longint unsigned pulses_before = reset_pulses();
+
+    `CHECK(period > 1000, ("clock period of %0d ps measured", period))
+    if (read_port == null) begin
+      check_fail("no handle on the AXI read port");
+      return;
+    end
+    while (falls.size() < trials) begin
+      int rise = rand_range(1, period - 3);
+      falls.push_back(rand_range(rise + 1, period - 2));
+      rises.push_back(rise);
+    end
+
+    for (int t = 0; t < trials; t++) begin
+      int fall = falls[t];
+      int rise = rises[t];
+      bit in_window = rise < outside;
+      bit tuser_probe = !in_window && t % 2 != 0;
+      bit with_load = t % 3 == 2;
+      bit watching = 1'b1;
+      longint unsigned fall_edge = 0;
+      beats_t beats;
+      longint unsigned r;
+      int unsigned stray, shorts, number;
+      int tag;
+      bit ok;
+
+      bring_up();
+      start_traffic(c, 1'b1, 255);
+      void'(send_frame(c.frames[t % c.frames.size()], back_to_back(rand_range(1, 40))));
+      tag = send_frame(c.frames[(t + 1) % c.frames.size()], traffic());
+      `WAIT_FOR(ok, pins.cb.trigger_o === 1'b1, 200000, "trigger_o to rise")
+      if (with_load) begin
+        mem_put(IMAGE_B, c.ens[1].image);
+        wr(REG_MODEL_ADDR, IMAGE_B);
+        wr(REG_MODEL_LEN, c.ens[1].image.size());
+        ctrl(CTRL_LOAD);
+        for (int i = 0; i < 2000 && !read_open(); i++) wait_cycles(1);
+      end else begin
+        for (int i = 0; i < 300 && !write_open(); i++) wait_cycles(1);
+      end
+      if (frame_number(tag) != 0 && !stream_idle()) mid_frame_at_fall++;
+
+      if (!in_window) begin
+        for (int i = 0; i < STRAY_BEATS; i++) beats.push_back(plain_beat_of(i));
+        if (tuser_probe) begin
+          // Ignored tuser at r and r + 1, a short line from r + 2
+          beats[0].user = 1;
+          beats[1].user = 1;
+          beats[1].last = 1;
+          beats[2].user = 1;
+          beats[9].last = 1;
+          beats = beats[0:9];
+        end
+      end
+
+      // Outputs 1 ps before and 1 ps after the fall, then arvalid at every
+      // edge until the registers are read back
+      fork
+        begin
+          virtual hbd_axi_wr_if axi = axi_wr_port();
+          #(period - fall - 1);
+          if (pins.trigger_o === 1'b1) trigger_high_at_fall++;
+          if (axi.awvalid === 1'b1 || axi.wvalid === 1'b1 || axi.bready === 1'b1)
+            record_open_at_fall++;
+          if (read_port.arvalid === 1'b1) arvalid_high_at_fall++;
+          @(negedge pins.rst_n);
+          fall_edge = now();
+          #1;
+          falls_seen++;
+          check_reset_outputs("1 ps after a pulse of rst_n fell");
+          while (watching) begin
+            @(edge_event);
+            if (watching && read_port.cb.arvalid !== 1'b0) reads_after_release++;
+          end
+        end
+      join_none
+
+      hbd_tb_env_pkg::reset_pulse(fall, rise, beats, !in_window);
+      r = release_edge();
+      `CHECK(fall_edge != 0 && r == fall_edge + 1,
+             ("pulse fell after edge %0d, edge r taken as %0d", fall_edge, r))
+      if (!in_window) begin
+        rd(REG_ID);
+        `CHECK(last_access_edge() == r + 3,
+               ("pulse %0d to %0d ps ahead of edge r: first read completed at edge r + %0d, r + 3 wanted",
+                fall, rise, longint'(last_access_edge() - r)))
+        `CHECK(last_beat_edge(release_item()) == r + u64_t'(beats.size() - 1),
+               ("pulse %0d to %0d ps ahead of edge r: last of %0d release beats at edge r + %0d",
+                fall, rise, beats.size(), longint'(last_beat_edge(release_item()) - r)))
+      end else begin
+        for (int i = 0; i < STRAY_BEATS; i++) beats.push_back(plain_beat_of(i));
+        void'(send_beats(beats, stream_opts()));
+      end
+      wait_stream();
+      wait_cycles(8);
+
+      rd_value(REG_CNT_STRAY, stray);
+      rd_value(REG_CNT_SHORT, shorts);
+      rd_value(REG_FRAME_NUM, number);
+      if (tuser_probe) begin
+        ok = shorts == 1 && stray == 0 && number == 1;
+        `CHECK(ok, ("pulse %0d to %0d ps ahead of edge r, tuser at r + 2: CNT_SHORT %0d, CNT_STRAY %0d and FRAME_NUM %0d, 1, 0 and 1 expected",
+                    fall, rise, shorts, stray, number))
+      end else begin
+        int unsigned expected = in_window ? STRAY_BEATS : STRAY_BEATS - 2;
+        ok = shorts == 0 && stray == expected && number == 0;
+        `CHECK(ok, ("pulse %0d to %0d ps ahead of edge r: CNT_SHORT %0d, CNT_STRAY %0d and FRAME_NUM %0d, 0, %0d and 0 expected",
+                    fall, rise, shorts, stray, number, expected))
+      end
+      if (in_window) inside_trials++;
+      else if (ok) outside_exact++;
+      check_reset_outputs("after the release");
+      read_every_register();
+      watching = 1'b0;
+    end
+
+    info($sformatf("FIGURE pulses %0d (%0d with the rise inside the window): mid-frame %0d, trigger_o high %0d, record burst open %0d, read burst open %0d",
+                   trials, inside_trials, mid_frame_at_fall, trigger_high_at_fall,
+                   record_open_at_fall, arvalid_high_at_fall));
+    `CHECK(reset_pulses() - pulses_before == u64_t'(trials),
+           ("the env made %0d pulses in %0d trials", reset_pulses() - pulses_before, trials))
+    `CHECK(falls_seen == trials, ("%0d falls of rst_n seen in %0d trials", falls_seen, trials))
+    `CHECK(mid_frame_at_fall == trials, ("%0d of %0d pulses came in mid-frame", mid_frame_at_fall, trials))
+    `CHECK(trigger_high_at_fall > 0, ("trigger_o was never high when rst_n fell"))
+    `CHECK(record_open_at_fall > 0, ("no record burst was open when rst_n fell"))
+    `CHECK(arvalid_high_at_fall > 0, ("m_axi_arvalid was never high when rst_n fell"))
+    `CHECK(reads_after_release == 0,
+           ("m_axi_arvalid high at %0d edges between a pulse and the next load", reads_after_release))
+    `CHECK(outside_exact == trials - inside_trials,
+           ("%0d of %0d releases outside the window were exact", outside_exact, trials - inside_trials))
+
+    bring_up();
+    start_traffic(c, 1'b0, 4);
+    void'(send_frame(c.frames[0], traffic()));
+    void'(send_frame(c.frames[1], traffic()));
+    closing();
+  endtask
+
+  function beat_t plain_beat_of(int i);
+    beat_t b;
+    b.data = 64'h0001_0001_0001_0001 * longint'(i + 1);
+    b.user = 0;
+    b.last = 0;
+    return b;
+  endfunction
 
   task closing();
     int unsigned regs[$] = '{REG_STATUS, REG_IRQ_STATUS, REG_LOAD_STATUS, REG_INJ_STATUS,
