@@ -136,6 +136,10 @@ module hbd_top_checker #(
     else if (trig_run != 9'h1FF) trig_run <= trig_run + 9'd1;
   end
 
+  // The port properties are also off while the synchronized reset is low.
+  // The simulator takes disable iff only at the clock edge, so a pulse of rst_n
+  // between edges would otherwise leave them on across the reset.
+
   // PIXEL STREAM
   // tready is checked during reset too, where the specification also holds it high.
   a_tready_high :
@@ -143,17 +147,17 @@ module hbd_top_checker #(
 
   // APB
   a_pready_high :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_access |-> apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n || !core_rst_n) apb_access |-> apb_pready);
 
   a_penable_after_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || !core_rst_n) $rose(
       apb_penable
   ) |-> apb_psel && $past(
       apb_psel && !apb_penable
   ));
 
   a_apb_request_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && !apb_penable |=> apb_psel &&
+  assert property (@(posedge clk) disable iff (!rst_n || !core_rst_n) apb_psel && !apb_penable |=> apb_psel &&
       apb_penable && $stable(
       apb_paddr
   ) && $stable(
@@ -168,7 +172,7 @@ module hbd_top_checker #(
 
   // AXI READ ADDRESS
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !core_rst_n) m_axi_arvalid && !m_axi_arready |=>
       m_axi_arvalid && $stable(
       m_axi_araddr
   ) && $stable(
@@ -186,28 +190,28 @@ module hbd_top_checker #(
   ));
 
   a_ar_fields :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> 32'(m_axi_arlen) < MAX_BEATS &&
+  assert property (@(posedge clk) disable iff (!rst_n || !core_rst_n) m_axi_arvalid |-> 32'(m_axi_arlen) < MAX_BEATS &&
       m_axi_arsize == SIZE_16B && m_axi_arburst == BURST_INCR && m_axi_arid == '0 &&
       m_axi_arcache == CACHE_BUFFERABLE_MODIFIABLE && m_axi_arprot == '0 &&
       m_axi_araddr[3:0] == '0);
 
   a_ar_no_4k_cross :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
+  assert property (@(posedge clk) disable iff (!rst_n || !core_rst_n) m_axi_arvalid |->
       32'(m_axi_araddr[11:0]) + (32'(m_axi_arlen) + 1) * BEAT_BYTES <= PAGE_BYTES);
 
   a_rd_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(rd_open) <= RD_OUTSTANDING);
+  assert property (@(posedge clk) disable iff (!rst_n || !core_rst_n) 32'(rd_open) <= RD_OUTSTANDING);
 
   a_ar_within_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_hs |-> 32'(rd_open) < RD_OUTSTANDING ||
+  assert property (@(posedge clk) disable iff (!rst_n || !core_rst_n) ar_hs |-> 32'(rd_open) < RD_OUTSTANDING ||
       r_end);
 
   // AXI READ DATA (slave side, checks the testbench memory)
   a_r_needs_request :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> rd_open != 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !core_rst_n) m_axi_rvalid |-> rd_open != 0);
 
   a_r_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && !m_axi_rready |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !core_rst_n) m_axi_rvalid && !m_axi_rready |=>
       m_axi_rvalid && $stable(
       m_axi_rdata
   ) && $stable(
@@ -220,7 +224,7 @@ module hbd_top_checker #(
 
   // AXI WRITE ADDRESS
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !core_rst_n) m_axi_awvalid && !m_axi_awready |=>
       m_axi_awvalid && $stable(
       m_axi_awaddr
   ) && $stable(
@@ -238,25 +242,25 @@ module hbd_top_checker #(
   ));
 
   a_aw_fields :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |->
+  assert property (@(posedge clk) disable iff (!rst_n || !core_rst_n) m_axi_awvalid |->
       m_axi_awlen == 8'(MAX_BEATS - 1) && m_axi_awsize == SIZE_16B &&
       m_axi_awburst == BURST_INCR && m_axi_awid == '0 &&
       m_axi_awcache == CACHE_BUFFERABLE_MODIFIABLE && m_axi_awprot == '0 &&
       m_axi_awaddr[7:0] == '0);
 
   a_aw_no_4k_cross :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |->
+  assert property (@(posedge clk) disable iff (!rst_n || !core_rst_n) m_axi_awvalid |->
       32'(m_axi_awaddr[11:0]) + (32'(m_axi_awlen) + 1) * BEAT_BYTES <= PAGE_BYTES);
 
   a_one_write_address :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_open <= 2'd1);
+  assert property (@(posedge clk) disable iff (!rst_n || !core_rst_n) aw_open <= 2'd1);
 
   a_aw_waits_for_response :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_hs |-> aw_open == '0 || b_hs);
+  assert property (@(posedge clk) disable iff (!rst_n || !core_rst_n) aw_hs |-> aw_open == '0 || b_hs);
 
   // AXI WRITE DATA
   a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !core_rst_n) m_axi_wvalid && !m_axi_wready |=>
       m_axi_wvalid && $stable(
       m_axi_wdata
   ) && $stable(
@@ -266,25 +270,25 @@ module hbd_top_checker #(
   ));
 
   a_wstrb_full :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wstrb == '1);
+  assert property (@(posedge clk) disable iff (!rst_n || !core_rst_n) m_axi_wvalid |-> m_axi_wstrb == '1);
 
   a_wlast_on_beat_16 :
-  assert property (@(posedge clk) disable iff (!rst_n) w_hs |->
+  assert property (@(posedge clk) disable iff (!rst_n || !core_rst_n) w_hs |->
       m_axi_wlast == (w_beat == 5'(MAX_BEATS - 1)));
 
   a_one_write_burst :
-  assert property (@(posedge clk) disable iff (!rst_n) w_done <= 2'd1);
+  assert property (@(posedge clk) disable iff (!rst_n || !core_rst_n) w_done <= 2'd1);
 
   a_w_waits_for_response :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> w_done == '0 || b_hs);
+  assert property (@(posedge clk) disable iff (!rst_n || !core_rst_n) m_axi_wvalid |-> w_done == '0 || b_hs);
 
   // AXI WRITE RESPONSE
   a_b_needs_request :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> aw_open != 0 &&
+  assert property (@(posedge clk) disable iff (!rst_n || !core_rst_n) m_axi_bvalid |-> aw_open != 0 &&
       w_done != 0);
 
   a_b_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid && !m_axi_bready |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !core_rst_n) m_axi_bvalid && !m_axi_bready |=>
       m_axi_bvalid && $stable(
       m_axi_bresp
   ) && $stable(
@@ -292,7 +296,7 @@ module hbd_top_checker #(
   ));
 
   a_bready_while_awaited :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_open != 0 && w_done != 0 |->
+  assert property (@(posedge clk) disable iff (!rst_n || !core_rst_n) aw_open != 0 && w_done != 0 |->
       m_axi_bready);
 
   // OUTPUTS IN RESET
@@ -304,7 +308,7 @@ module hbd_top_checker #(
 
   // TRIGGER
   a_trigger_width :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(trig_run) <= TRIG_WIDTH_MAX);
+  assert property (@(posedge clk) disable iff (!rst_n || !core_rst_n) 32'(trig_run) <= TRIG_WIDTH_MAX);
 
   // ACCEPTED FRAME NUMBER
   // Every tuser beat and every injected start takes the next frame number.
@@ -540,19 +544,19 @@ module hbd_top_checker #(
   end
 
   c_empty_tile :
-  cover property (@(posedge clk) disable iff (!rst_n) seen_empty);
+  cover property (@(posedge clk) disable iff (!rst_n || !core_rst_n) seen_empty);
 
   c_single_bright_pixel :
-  cover property (@(posedge clk) disable iff (!rst_n) seen_single_bright);
+  cover property (@(posedge clk) disable iff (!rst_n || !core_rst_n) seen_single_bright);
 
   c_saturated_tile :
-  cover property (@(posedge clk) disable iff (!rst_n) seen_saturated);
+  cover property (@(posedge clk) disable iff (!rst_n || !core_rst_n) seen_saturated);
 
   c_feature_on_threshold :
-  cover property (@(posedge clk) disable iff (!rst_n) seen_on_threshold);
+  cover property (@(posedge clk) disable iff (!rst_n || !core_rst_n) seen_on_threshold);
 
   c_swap_on_last_beat :
-  cover property (@(posedge clk) disable iff (!rst_n) swap_request && beat_hs && s_axis_tlast &&
+  cover property (@(posedge clk) disable iff (!rst_n || !core_rst_n) swap_request && beat_hs && s_axis_tlast &&
       beat_line == {1'b0, frame_last_line});
 
 endmodule

@@ -529,8 +529,8 @@ class hbd_tests_resets extends hbd_tests_base;
   // rst_n falls and rises again within one cycle, so no edge samples it low.
   // Asserting rst_n resets the block at once, and edge r is the first edge
   // after the rise. Each pulse comes in mid-frame while the last frame's
-  // trigger pulse of 255 cycles is high, after a record burst has opened,
-  // and on some trials with a load reading. The outputs must be at their
+  // trigger pulse of 255 cycles is high, with its records held on one write
+  // channel, and on some trials with a load reading. The outputs must be at their
   // reset values 1 ps after the fall (the env checks edges r to r + 2), and
   // m_axi_arvalid must stay low until the next load, since only loads and
   // injections read. A rise outside the recovery window, taken from the
@@ -562,6 +562,7 @@ class hbd_tests_resets extends hbd_tests_base;
                      period - 2};
     int rises[$] = '{period - 3, outside, outside + 100, outside, period / 2, 200, 1, 1};
     int trials = 10;
+    int holds[3] = '{1, 2, 4};  // AWREADY low, WREADY low, BVALID held
     int inside_trials = 0;
     longint unsigned pulses_before = reset_pulses();
 
@@ -592,6 +593,9 @@ class hbd_tests_resets extends hbd_tests_base;
 
       bring_up();
       start_traffic(c, 1'b1, 255);
+      // The last frame's records are decided ahead of its trigger, so one
+      // write channel is held to keep them in flight through the pulse.
+      write_hold(holds[t % 3]);
       void'(send_frame(c.frames[t % c.frames.size()], back_to_back(rand_range(1, 40))));
       tag = send_frame(c.frames[(t + 1) % c.frames.size()], traffic());
       `WAIT_FOR(ok, pins.cb.trigger_o === 1'b1, 200000, "trigger_o to rise")
@@ -603,6 +607,7 @@ class hbd_tests_resets extends hbd_tests_base;
         for (int i = 0; i < 2000 && !read_open(); i++) wait_cycles(1);
       end else begin
         for (int i = 0; i < 300 && !write_open(); i++) wait_cycles(1);
+        wait_cycles(rand_range(0, 150));
       end
       if (frame_number(tag) != 0 && !stream_idle()) mid_frame_at_fall++;
 
@@ -642,6 +647,7 @@ class hbd_tests_resets extends hbd_tests_base;
       join_none
 
       hbd_tb_env_pkg::reset_pulse(fall, rise, beats, !in_window);
+      write_hold(0);
       r = release_edge();
       `CHECK(fall_edge != 0 && r == fall_edge + 1,
              ("pulse fell after edge %0d, edge r taken as %0d", fall_edge, r))
@@ -650,14 +656,15 @@ class hbd_tests_resets extends hbd_tests_base;
         `CHECK(last_access_edge() == r + 3,
                ("pulse %0d to %0d ps ahead of edge r: first read completed at edge r + %0d, r + 3 wanted",
                 fall, rise, longint'(last_access_edge() - r)))
-        `CHECK(last_beat_edge(release_item()) == r + u64_t'(beats.size() - 1),
-               ("pulse %0d to %0d ps ahead of edge r: last of %0d release beats at edge r + %0d",
-                fall, rise, beats.size(), longint'(last_beat_edge(release_item()) - r)))
       end else begin
         for (int i = 0; i < STRAY_BEATS; i++) beats.push_back(plain_beat_of(i));
         void'(send_beats(beats, stream_opts()));
       end
       wait_stream();
+      if (!in_window)
+        `CHECK(last_beat_edge(release_item()) == r + u64_t'(beats.size() - 1),
+               ("pulse %0d to %0d ps ahead of edge r: last of %0d release beats at edge r + %0d",
+                fall, rise, beats.size(), longint'(last_beat_edge(release_item()) - r)))
       wait_cycles(8);
 
       rd_value(REG_CNT_STRAY, stray);

@@ -178,6 +178,7 @@ probe or by reasoning, with the document that explains it.
 - Ten rules of the specification are still checked by no top-level test (verification notes, Top-level rules).
 - Several tests rely on a timing measured at the ports repeating on a second run (verification notes, Timing that tests measure on a repeat).
 - The next-edge case of a reset release inside the synchronizer's recovery time and an APB access phase with pready low are not tested (verification notes, Errors and resets).
+- No APB access or pixel beat is held across a reset pulse between edges, and the env's check of the outputs in reset skips edge 1 of the first reset, where the random initial state shows on them (verification notes, Errors and resets).
 - A reset of the block alone with read bursts outstanding stalls a slave that was not reset with it (verification notes, Errors and resets).
 - The injector's 24-frame bound is proved only in part, and the lane and feature FIFO bounds are proved only at the small, default and a four-slot build, with the feature queue's bound assumed (verification notes, Formal proofs).
 - The trigger's pulse witness and the model store's RETIRING wait are searched at reduced sizes (verification notes, Formal proofs).
