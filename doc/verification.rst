@@ -449,11 +449,12 @@ pulse. ``a_aw_stable`` and ``a_w_stable`` then failed on the first run at
 the default build, in the seven trials that held ``AWREADY`` or ``WREADY``
 low, because the reset dropped a valid before its handshake as AXI4 allows.
 These properties are now also disabled while the synchronized reset is low,
-which adds edges r and r + 1 to the edges they skip. In that run every check
-of the test itself passed (``dv/tb/run.sh default reset_pulse``, 1,748
-checks). ``trigger_o`` was high and a record burst was open at all 10 falls,
-and ``m_axi_arvalid`` was high at the 3 falls of the load trials. The run
-with the changed checker and the small build are not yet measured.
+which adds edges r and r + 1 to the edges they skip. With the change the test
+passes at the default and small builds (``dv/tb/run.sh default reset_pulse``
+and ``dv/tb/run.sh small reset_pulse``, 1,748 and 1,747 checks, no assertion
+error). At both builds ``trigger_o`` was high and a record burst was open at
+all 10 falls, and ``m_axi_arvalid`` was high at the 3 falls of the load
+trials.
 The env's drivers go idle, or to the release beats, from the start of the
 cycle that holds the pulse, so no APB access and no pixel beat is held
 across a pulse. A master that holds an access through a reset is tested
