@@ -175,8 +175,8 @@ probe or by reasoning, with the document that explains it.
 - STATUS and the counters are bounded rather than predicted for a few edges after a frame starts or ends, around a pixel decision and during an injection, and polls for the end of a load are not compared with the model (verification notes, Reference model).
 - Some rules of the specification are still checked by no top-level test, among them T = 1,024 at the large build and whole 4096 x 4096 frames in CI (verification notes, Top-level rules).
 - Several tests rely on a timing measured at the ports repeating on a second run (verification notes, Timing that tests measure on a repeat).
-- The next-edge case of a reset release inside the synchronizer's recovery time, a reset pulse between edges and an APB access phase with pready low are not tested (verification notes, Errors and resets).
-- A one-edge reset through `reset_with` delays its release beats and early APB access and leaves their flags for the next reset (verification notes, Errors and resets).
+- The next-edge case of a reset release inside the synchronizer's recovery time and an APB access phase with pready low are not tested (verification notes, Errors and resets).
+- No APB access or pixel beat is held across a reset pulse between edges, and the env's check of the outputs in reset skips edge 1 of the first reset, where the random initial state shows on them (verification notes, Errors and resets).
 - A reset of the block alone with read bursts outstanding stalls a slave that was not reset with it (verification notes, Errors and resets).
 - The injector's 24-frame bound is proved only in part, and the lane and feature FIFO bounds are proved only at the small, default and a four-slot build (verification notes, Formal proofs).
 - The feature queue's room for the feature stream is proved only at the small and default builds, from stream rules at the moment stream that are argued from the geometry rather than proved or checked in simulation, and at the large build it rests on the gap between bands, which no proof uses (verification notes, Formal proofs).
