@@ -318,6 +318,66 @@ persistence entries are kept whatever n is was already checked by
 ``spec_persist``, whose k = 4, n = 16 step triggers only by counting frames
 decided under n = 3.
 
+A second read took the control sections of the specification (Model store
+to Requests that meet) sentence by sentence against the top-level tests and
+the model. Most of their rules were checked, several only at one value away
+from a limit. The rules below were checked by no top-level test, or only
+weakly, and the ``rules4_*`` tests now check them, each against the model
+and with its own expected values worked out in the test:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule (specification section)
+     - what was missing
+     - test
+   * - ``irq_o`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``, and a W1C honors
+       its byte strobes (Interrupts, Registers)
+     - ``irq_o`` was compared with one source only (``INJ_ERR``), and no W1C
+       had a partial strobe
+     - ``rules4_irq_sources``: 15 sources raised at once, each enabled alone,
+       W1C by byte and bit
+   * - node and leaf words (Model image)
+     - thresholds only from trained ranges, never at -2^23 or 2^23 - 1,
+       never in slots 25 to 31, leaves well inside 16 bits, no leaf of a
+       class at or above the header's class count
+     - ``rules4_tree_limits``: 60 stumps on injected vectors, leaf sums over
+       every tree on bases at both ends of 24 bits
+   * - the 64-bit timestamp and ``CTRL.TS_LOAD`` next to a ``tuser`` beat
+       (Registers)
+     - no load near 2^64, no load on or beside a frame start
+     - ``rules4_timestamp_wrap``
+   * - ``RECORD_MODE`` comes from the frame's own set (Records)
+     - modes changed only between settled frames
+     - ``rules4_record_mode``: back-to-back frames, each with its own mode
+   * - a pending swap waits for a READY bank, and a load into a READY bank
+       overwrites it (Model store)
+     - no swap pending while the READY bank is reloaded by a load that fails
+     - ``rules4_swap_failed_load``
+   * - a frame holds its bank until it is discarded (Model store, Read
+       errors)
+     - no discarded or aborted frame held a bank that a swap then retired
+     - ``rules4_discard_release``: missing line after three bands, short
+       line before the first, injection aborted on its third vector
+   * - an uncorrectable word in a LIVE bank is found on every pass, and the
+       walk visits the other bank when it is scrubbed (Model store)
+     - the scrubber never ran over a LIVE bank with such a word
+     - ``rules4_scrub_repeat``: finds W x ``SCRUB_INT`` apart with one bank
+       scrubbed and 2 x W x ``SCRUB_INT`` with two, and each counted
+   * - ``ECC_INJ_WORD`` names a body word in all 24 bits (Model image)
+     - only W - 1 and W were tried, so a compare on the low bits alone would
+       pass
+     - ``rules4_ecc_word_alias``
+
+``rules4_scrub_repeat`` measures the finds by polling ``IRQ_ECC_UNCORR``
+every two edges, so it checks the pass time to within three cycles rather
+than the spacing of single reads, and it runs only without traffic.
+
+The read also found outcomes that the specification leaves open, so no test
+can check them: a node word with bits 31:29 set or a leaf word with bits
+31:18 set, a ``RING_RD`` write of a value at or above ``RING_SIZE``, and a
+ring whose last slot lies past 2^32.
+
 Timing that tests measure on a repeat
 -------------------------------------
 

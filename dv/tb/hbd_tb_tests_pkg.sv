@@ -12,6 +12,7 @@ package hbd_tb_tests_pkg;
 `include "tests/hbd_tests_review.svh"
 `include "tests/hbd_tests_rules.svh"
 `include "tests/hbd_tests_rules2.svh"
+`include "tests/hbd_tests_rules4.svh"
 `include "tests/hbd_tests_spec.svh"
 
   // DISPATCHER
@@ -24,6 +25,7 @@ package hbd_tb_tests_pkg;
   hbd_tests_review tests_review;
   hbd_tests_rules tests_rules;
   hbd_tests_rules2 tests_rules2;
+  hbd_tests_rules4 tests_rules4;
   hbd_tests_spec tests_spec;
 
   function automatic void make_tests();
@@ -37,6 +39,7 @@ package hbd_tb_tests_pkg;
     tests_review = new;
     tests_rules = new;
     tests_rules2 = new;
+    tests_rules4 = new;
     tests_spec = new;
   endfunction
 
@@ -53,6 +56,7 @@ package hbd_tb_tests_pkg;
     if (b == 0) b = tests_review.budget(name);
     if (b == 0) b = tests_rules.budget(name);
     if (b == 0) b = tests_rules2.budget(name);
+    if (b == 0) b = tests_rules4.budget(name);
     if (b == 0) b = tests_spec.budget(name);
     return b;
   endfunction
@@ -68,6 +72,7 @@ package hbd_tb_tests_pkg;
     else if (tests_review.budget(name) != 0) tests_review.run(name);
     else if (tests_rules.budget(name) != 0) tests_rules.run(name);
     else if (tests_rules2.budget(name) != 0) tests_rules2.run(name);
+    else if (tests_rules4.budget(name) != 0) tests_rules4.run(name);
     else if (tests_spec.budget(name) != 0) tests_spec.run(name);
   endtask
 

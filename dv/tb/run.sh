@@ -19,7 +19,9 @@ rules_ring_rd rules_inject_edge rules_inject_handover rules_ready_find \
 errors_load_read errors_inject_read errors_write errors_stream errors_registers errors_image \
 errors_ecc errors_reset \
 rules2_read_edge rules2_apply_inject rules2_ctrl_bits rules2_status_behind rules2_load_busy \
-rules2_write_response rules2_frame_length"
+rules2_write_response rules2_frame_length \
+rules4_tree_limits rules4_timestamp_wrap rules4_record_mode rules4_swap_failed_load rules4_discard_release \
+rules4_scrub_repeat rules4_ecc_word_alias rules4_irq_sources"
 # The middle and large builds run a short set, which covers their parameters
 # at the top level without repeating every case of the default build.
 case $build in

@@ -176,6 +176,7 @@ probe or by reasoning, with the document that explains it.
 - The model bounds the scrubber instead of timing it, so `scrub` would miss an uncounted scrub correction (verification notes, Reference model).
 - STATUS and the counters are bounded rather than predicted for a few edges after a frame starts or ends, around a pixel decision and during an injection, and polls for the end of a load are not compared with the model (verification notes, Reference model).
 - Ten rules of the specification are still checked by no top-level test (verification notes, Top-level rules).
+- The specification leaves open the outcome of non-zero reserved bits in node and leaf words, of a `RING_RD` write at or above `RING_SIZE` and of a ring that runs past 2^32, so no test checks them (verification notes, Top-level rules).
 - Several tests rely on a timing measured at the ports repeating on a second run (verification notes, Timing that tests measure on a repeat).
 - The next-edge case of a reset release inside the synchronizer's recovery time, a reset pulse between edges and an APB access phase with pready low are not tested (verification notes, Errors and resets).
 - A one-edge reset through `reset_with` delays its release beats and early APB access and leaves their flags for the next reset (verification notes, Errors and resets).
