@@ -373,6 +373,51 @@ and with its own expected values worked out in the test:
 every two edges, so it checks the pass time to within three cycles rather
 than the spacing of single reads, and it runs only without traffic.
 
+Deliberate test bugs were applied to copies of the RTL (never to the
+product) and the small build of each copy was run against the tests below.
+Copy A held the first three bugs together and copy B the last two, so
+record mismatches from the other bugs of a copy also appear in its logs.
+These are deliberate test bugs, not findings:
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - old text
+     - new text
+     - result (small build)
+   * - ``rtl/hbd_regs_control.v``
+     - ``|(irq_status_next & irq_enable_next)``
+     - ``|(irq_status_next[14:0] & irq_enable_next[14:0])``
+     - ``rules4_irq_sources`` fails (``irq_o`` 0 with only bit 15
+       enabled), and ``a_irq_level`` fires
+   * - ``rtl/hbd_loader.v``
+     - ``({2'b00, body_q} == inj_word[23:2])``
+     - ``(body_q[13:0] == inj_word[15:2])``
+     - ``rules4_ecc_word_alias`` fails from ``ECC_INJ_WORD`` 0x010003 on
+   * - ``rtl/hbd_lane_level.v``
+     - ``$signed(lv_feat_s2) > $signed(lv_thr_s2)``
+     - ``lv_feat_s2 > lv_thr_s2``
+     - ``rules4_tree_limits`` fails on its own scores
+   * - ``rtl/hbd_model_store.v``
+     - ``sof_req && reg_swap_pend && ready_any``
+     - ``sof_req && reg_swap_pend``
+     - ``rules4_swap_failed_load`` fails on its own checks (the frames
+       during and after the failed load lose the LIVE model and the swap)
+   * - ``rtl/hbd_model_store.v``
+     - ``mom_release_valid && mom_release_bank_valid && (mom_release_bank == b)``
+     - ``1'b0``
+     - ``rules4_discard_release`` fails, but through the bound checker
+       (``hbd_model_store_checker``: the bank's frame count differs from
+       the frames seen), whose errors stop the run at Verilator's error
+       limit before the test's own bank checks are reached
+
+No bug was planted for ``rules4_record_mode``, ``rules4_timestamp_wrap``
+or ``rules4_scrub_repeat``. A recorder that took the live record mode, a
+timestamp that saturated, or a scrubber that reported a LIVE bank's word
+once would fail their checks by the reasoning above, which no copy
+confirmed.
+
 The read also found outcomes that the specification leaves open, so no test
 can check them: a node word with bits 31:29 set or a leaf word with bits
 31:18 set, a ``RING_RD`` write of a value at or above ``RING_SIZE``, and a
