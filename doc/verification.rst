@@ -588,6 +588,114 @@ through the test's own checks as well as through the record comparison.
      - ``rules3_score_limits`` 16 failed: class 2 won a two-class model and
        the frame triggered
 
+Control sections
+~~~~~~~~~~~~~~~~
+
+A second read took the control sections of the specification (Model store
+to Requests that meet) sentence by sentence against the top-level tests and
+the model. Most of their rules were checked, several only at one value away
+from a limit. The rules below were checked by no top-level test, or only
+weakly, and the ``rules4_*`` tests now check them, each against the model
+and with its own expected values worked out in the test:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule (specification section)
+     - what was missing
+     - test
+   * - ``irq_o`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``, and a W1C honors
+       its byte strobes (Interrupts, Registers)
+     - ``irq_o`` was compared with one source only (``INJ_ERR``), and no W1C
+       had a partial strobe
+     - ``rules4_irq_sources``: 15 sources raised at once, each enabled alone,
+       W1C by byte and bit
+   * - node and leaf words (Model image)
+     - thresholds only from trained ranges, never at -2^23 or 2^23 - 1,
+       never in slots 25 to 31, leaves well inside 16 bits, no leaf of a
+       class at or above the header's class count
+     - ``rules4_tree_limits``: 60 stumps on injected vectors, leaf sums over
+       every tree on bases at both ends of 24 bits
+   * - the 64-bit timestamp and ``CTRL.TS_LOAD`` next to a ``tuser`` beat
+       (Registers)
+     - no load near 2^64, no load on or beside a frame start
+     - ``rules4_timestamp_wrap``
+   * - ``RECORD_MODE`` comes from the frame's own set (Records)
+     - modes changed only between settled frames
+     - ``rules4_record_mode``: back-to-back frames, each with its own mode
+   * - a pending swap waits for a READY bank, and a load into a READY bank
+       overwrites it (Model store)
+     - no swap pending while the READY bank is reloaded by a load that fails
+     - ``rules4_swap_failed_load``
+   * - a frame holds its bank until it is discarded (Model store, Read
+       errors)
+     - no discarded or aborted frame held a bank that a swap then retired
+     - ``rules4_discard_release``: missing line after three bands, short
+       line before the first, injection aborted on its third vector
+   * - an uncorrectable word in a LIVE bank is found on every pass, and the
+       walk visits the other bank when it is scrubbed (Model store)
+     - the scrubber never ran over a LIVE bank with such a word
+     - ``rules4_scrub_repeat``: finds W x ``SCRUB_INT`` apart with one bank
+       scrubbed and 2 x W x ``SCRUB_INT`` with two, and each counted
+   * - ``ECC_INJ_WORD`` names a body word in all 24 bits (Model image)
+     - only W - 1 and W were tried, so a compare on the low bits alone would
+       pass
+     - ``rules4_ecc_word_alias``
+
+``rules4_scrub_repeat`` measures the finds by polling ``IRQ_ECC_UNCORR``
+every two edges, so it checks the pass time to within three cycles rather
+than the spacing of single reads, and it runs only without traffic.
+
+Deliberate test bugs were applied to copies of the RTL (never to the
+product) and the small build of each copy was run against the tests below.
+Copy A held the first three bugs together and copy B the last two, so
+record mismatches from the other bugs of a copy also appear in its logs.
+These are deliberate test bugs, not findings:
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - old text
+     - new text
+     - result (small build)
+   * - ``rtl/hbd_regs_control.v``
+     - ``|(irq_status_next & irq_enable_next)``
+     - ``|(irq_status_next[14:0] & irq_enable_next[14:0])``
+     - ``rules4_irq_sources`` fails (``irq_o`` 0 with only bit 15
+       enabled), and ``a_irq_level`` fires
+   * - ``rtl/hbd_loader.v``
+     - ``({2'b00, body_q} == inj_word[23:2])``
+     - ``(body_q[13:0] == inj_word[15:2])``
+     - ``rules4_ecc_word_alias`` fails from ``ECC_INJ_WORD`` 0x010003 on
+   * - ``rtl/hbd_lane_level.v``
+     - ``$signed(lv_feat_s2) > $signed(lv_thr_s2)``
+     - ``lv_feat_s2 > lv_thr_s2``
+     - ``rules4_tree_limits`` fails on its own scores
+   * - ``rtl/hbd_model_store.v``
+     - ``sof_req && reg_swap_pend && ready_any``
+     - ``sof_req && reg_swap_pend``
+     - ``rules4_swap_failed_load`` fails on its own checks (the frames
+       during and after the failed load lose the LIVE model and the swap)
+   * - ``rtl/hbd_model_store.v``
+     - ``mom_release_valid && mom_release_bank_valid && (mom_release_bank == b)``
+     - ``1'b0``
+     - ``rules4_discard_release`` fails, but through the bound checker
+       (``hbd_model_store_checker``: the bank's frame count differs from
+       the frames seen), whose errors stop the run at Verilator's error
+       limit before the test's own bank checks are reached
+
+No bug was planted for ``rules4_record_mode``, ``rules4_timestamp_wrap``
+or ``rules4_scrub_repeat``. A recorder that took the live record mode, a
+timestamp that saturated, or a scrubber that reported a LIVE bank's word
+once would fail their checks by the reasoning above, which no copy
+confirmed.
+
+The read also found outcomes that the specification leaves open, so no test
+can check them: a node word with bits 31:29 set or a leaf word with bits
+31:18 set, a ``RING_RD`` write of a value at or above ``RING_SIZE``, and a
+ring whose last slot lies past 2^32.
+
 Timing that tests measure on a repeat
 -------------------------------------
 
