@@ -682,8 +682,16 @@ Then come the tree words in this order, for level d from 0 to ``DEPTH``
 ``TREES`` - 1, four words a beat. The order depends only on ``TREES`` and
 ``DEPTH``.
 
-- Node word: bits 4:0 feature index, bits 28:5 signed threshold, bits 31:29 zero.
-- Leaf word: bits 15:0 signed leaf, bits 17:16 class, bits 31:18 zero.
+- Node word: bits 4:0 feature index, bits 28:5 signed threshold, bits 31:29 reserved.
+- Leaf word: bits 15:0 signed leaf, bits 17:16 class, bits 31:18 reserved.
+
+Ground tools write the reserved bits as zero, but the block does not rely on
+it. A load neither checks them nor fails on them, and no comparison, leaf
+value or class depends on them, so an image with reserved bits set scores,
+decides and records exactly like the same image with them cleared. They
+still count in the CRC like every other byte. They are stored with the word
+under its check bits, so a fault in a reserved bit is corrected, counted and
+found by the scrubber like a fault in any other data bit.
 
 Every ground tool that builds an image must store a real threshold t of a
 feature with F fraction bits as h = clamp(floor(t * 2^F), -2^23, 2^23 - 1). The
@@ -739,7 +747,10 @@ Records
 -------
 
 A record is 256 bytes, sixty-four 32-bit words, written as one 16-beat burst
-to ``RING_BASE + 256 * RING_WR``.
+to ``RING_BASE + 256 * RING_WR`` modulo 2^32. A ring that runs past the top
+of the address space therefore goes on at address 0, and the slot after
+0xFFFFFF00 is written at 0x00000000. Every slot is 256-byte aligned, so no
+burst crosses a 4 KB boundary or the top of the address space.
 
 =======  ======================================================
 word     contents
@@ -770,16 +781,32 @@ scored tile and a frame record for every decided frame. Injected frames treat
 mode 0 as mode 1. Tile records of a frame that is discarded after some of its
 tiles were scored are still written, and no frame record follows them.
 
-The ring holds ``RING_SIZE`` slots and at most ``RING_SIZE - 1`` records, so
-while ``RING_SIZE`` is 0 or 1 every record is dropped as overflow. Records are
-written in the order they are made. Hardware advances ``RING_WR`` after an
-OKAY write response, from ``RING_SIZE - 1`` back to 0. Software consumes
-records and advances ``RING_RD``. A record is dropped as overflow when, at
-the moment it is made, the record buffer (9 records) is full or the ring has
-no free slot counting records already buffered. A failed write is counted and
-the next record is written to the same slot. At every cycle
+The ring holds ``RING_SIZE`` slots and at most ``RING_SIZE - 1`` records.
+Records are written in the order they are made. Hardware advances ``RING_WR``
+after an OKAY write response, from ``RING_SIZE - 1`` back to 0. Software
+consumes records and advances ``RING_RD``. The block counts the free slots
+of the ring as::
+
+   F = RING_RD - RING_WR - 1               when RING_RD > RING_WR
+   F = RING_RD - RING_WR - 1 + RING_SIZE   when RING_RD <= RING_WR
+
+A record is dropped as overflow when, at the moment it is made,
+``RING_SIZE`` is 0, the record buffer (9 records) is full, or F is not larger
+than the number of records in the buffer (accepted and not yet answered by a
+write response). While ``RING_SIZE`` is 0, or 1 with ``RING_RD`` at 0 or 1,
+every record is therefore dropped. A failed write is counted and the next
+record is written to the same slot. At every cycle
 ``CNT_REC_MADE = CNT_REC_WRITTEN + CNT_REC_OVERFLOW + CNT_REC_FAILED + REC_INFLIGHT``
 (modulo 2^32).
+
+Software keeps ``RING_RD`` below ``RING_SIZE``. The register holds and reads
+back any 16-bit value, and a value at or above ``RING_SIZE`` is not reduced
+or refused. It is always above ``RING_WR``, so F is ``RING_RD - RING_WR - 1``.
+At ``RING_RD = RING_SIZE`` this is the count for ``RING_RD = 0``. A larger
+value counts more free slots than the ring has, and the block then writes
+records over slots that software has not read, since ``RING_WR`` still wraps
+at ``RING_SIZE``. With ``RING_SIZE`` at 1 and ``RING_RD`` at 2 or more,
+records are written to slot 0 instead of being dropped.
 
 Software changes ``RING_BASE`` or ``RING_SIZE`` only while ``STATUS.REC_BUSY``
 is 0, and a write to either sets both pointers to 0. The outcome of a change
