@@ -800,13 +800,14 @@ record is written to the same slot. At every cycle
 (modulo 2^32).
 
 Software keeps ``RING_RD`` below ``RING_SIZE``. The register holds and reads
-back any 16-bit value, and a value at or above ``RING_SIZE`` is not reduced
-or refused. It is always above ``RING_WR``, so F is ``RING_RD - RING_WR - 1``.
-At ``RING_RD = RING_SIZE`` this is the count for ``RING_RD = 0``. A larger
-value counts more free slots than the ring has, and the block then writes
-records over slots that software has not read, since ``RING_WR`` still wraps
-at ``RING_SIZE``. With ``RING_SIZE`` at 1 and ``RING_RD`` at 2 or more,
-records are written to slot 0 instead of being dropped.
+back any 16-bit value, and a value at or above ``RING_SIZE`` is not reduced or
+refused. While ``RING_SIZE`` is not 0, ``RING_WR`` is always below it, so such
+a value gives F = ``RING_RD - RING_WR - 1``. At ``RING_RD = RING_SIZE`` this
+is the count for ``RING_RD = 0``. A larger value counts more free slots than
+the ring has, and the block then writes records over slots that software has
+not read, since ``RING_WR`` still wraps at ``RING_SIZE``. With ``RING_SIZE``
+at 1 and ``RING_RD`` at 2 or more, records are written to slot 0 instead of
+being dropped.
 
 Software changes ``RING_BASE`` or ``RING_SIZE`` only while ``STATUS.REC_BUSY``
 is 0, and a write to either sets both pointers to 0. The outcome of a change
