@@ -473,8 +473,16 @@ specification. No test shows a failure from any of them.
   edge is lost, and a write with a partial byte strobe merges the read value
   of ``ARM``, so a write at that edge can re-arm it. No test writes
   ``ECC_INJ`` during a load.
-- A ``RING_RD`` value at or above ``RING_SIZE``, and a change of
-  ``RING_BASE`` or ``RING_SIZE`` while ``REC_BUSY`` is 1, have no specified
-  outcome.
+- A change of ``RING_BASE`` or ``RING_SIZE`` while ``REC_BUSY`` is 1 has no
+  specified outcome. A ``RING_RD`` value at or above ``RING_SIZE`` is taken
+  as written (specification, Records), so the recorder can overwrite slots
+  that software has not read.
+- The recorder accepts a record only while one of its two staging slots is
+  free, and each takes 6 cycles to move into the record buffer. A record
+  that finds both full is dropped and counted as an overflow, a cause the
+  specification does not give. Pixel tile records are at least 16 cycles
+  apart and a frame record follows the last tile's, so this cannot happen
+  with pixel frames. The spacing of injected records was not checked
+  against it, and no assertion or proof covers it.
 - The RAM wrappers' write-buffer valid flag and macro output flag are not
   reset, which matters only before the first clock edge.
