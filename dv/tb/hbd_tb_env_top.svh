@@ -198,6 +198,8 @@ class hbd_env;
     fork
       begin
         #(fall_delay) pins.rst_n = 1'b0;
+        slaves_reset();
+        ->ports_event;
         #(width) pins.rst_n = 1'b1;
       end
     join_none
