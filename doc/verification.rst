@@ -691,10 +691,44 @@ timestamp that saturated, or a scrubber that reported a LIVE bank's word
 once would fail their checks by the reasoning above, which no copy
 confirmed.
 
-The read also found outcomes that the specification leaves open, so no test
-can check them: a node word with bits 31:29 set or a leaf word with bits
-31:18 set, a ``RING_RD`` write of a value at or above ``RING_SIZE``, and a
-ring whose last slot lies past 2^32.
+The read also found three outcomes that the specification left open. It
+now states them (specification, Model image and Records), and the model
+follows it. The model used to take ``RING_RD`` modulo ``RING_SIZE``, and it
+now counts free slots from ``RING_RD`` as written. Three tests check the
+outcomes at the ports, each against the model and against values it works
+out itself:
+
+- ``rules4_reserved_bits`` loads a trained image as built and again with
+  bits 31:29 of every node word and 31:18 of every leaf word set, each with
+  its own CRC. Four frames in record mode 2 under each must give the same
+  records word for word, apart from the frame number, the timestamp and
+  the bank bit, and the same triggers. A single-bit fault is then placed in
+  bit 31 of body word 0 of the marked image, and ``CNT_ECC_CORR`` must rise.
+- ``rules4_ring_rd_range`` runs frames that make one frame record each on a
+  ring of 4 slots with ``RING_RD`` at 0, 4, 6 and 0xFFFF and on a ring of 1
+  slot with ``RING_RD`` at 0, 1, 2 and 0xFFFF. For every frame the test
+  counts the free slots by the formula in Records and checks the write
+  address, the memory at it, ``RING_WR``, ``RING_RD``, ``CNT_REC_MADE``,
+  ``CNT_REC_WRITTEN`` and ``CNT_REC_OVERFLOW``.
+- ``rules4_ring_address_wrap`` writes ten records round a ring of eight
+  slots at 0xFFFFFC00 and two round a ring of two slots at 0xFFFFFF00, and
+  checks every AWADDR and the memory at it.
+
+The record scoreboard takes a slot as the 32-bit offset of AWADDR from
+``RING_BASE``, so a slot past 2^32 is accepted and a write below the base
+still fails. These limits remain:
+
+- Only the all-ones reserved pattern is tried, on one trained image per
+  build.
+- The fault in a reserved bit is checked through ``CNT_ECC_CORR`` only, in
+  one node word. A fault in a leaf word's reserved bits, an uncorrectable
+  one and a scrubber find in a reserved bit are not tested.
+- Each frame of the ring tests makes its record alone, so no record is
+  buffered when the next is made, and a count that depends on buffered
+  records with ``RING_RD`` at or above ``RING_SIZE`` is not tested.
+- The ring reader of the env assumes ``RING_RD`` below ``RING_SIZE`` and is
+  off in both ring tests, so the slots that such a ring overwrites before
+  software reads them are checked only through the memory at each write.
 
 Timing that tests measure on a repeat
 -------------------------------------

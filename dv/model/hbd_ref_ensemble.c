@@ -39,8 +39,9 @@ uint32_t hbd_ref_crc32(const uint8_t *data, size_t len) {
 }
 
 /* LOAD CHECKS */
-/* Only the listed header fields are checked. Reserved words, the zero bits
-   of node and leaf words and the bits above the CRC are ignored. */
+/* Only the listed header fields are checked. Reserved words, the reserved
+   bits of node and leaf words and the bits above the CRC are ignored, though
+   the CRC still covers them. */
 static int base_ok(uint32_t w) { return (uint32_t)sext(w, 24) == w; }
 
 int hbd_ref_image_causes(const uint8_t *img, size_t len, int trees, int depth) {

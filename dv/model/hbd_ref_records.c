@@ -134,12 +134,14 @@ void ref_mask_inj_frames(hbd_ref_t *r, int inj_id) {
 }
 
 /* RING */
+/* RING_RD is used as written, never reduced modulo RING_SIZE, so a value
+   at or above RING_SIZE counts RING_RD - RING_WR - 1 free slots. */
 static int ring_free(const hbd_ref_t *r) {
-  int used;
+  int free_slots = (int)r->ring_rd - (int)r->ring_wr - 1;
 
   if (r->ring_size == 0) return -1;
-  used = (int)((r->ring_wr + r->ring_size - r->ring_rd % r->ring_size) % r->ring_size);
-  return (int)r->ring_size - 1 - used - r->inflight;
+  if (r->ring_rd <= r->ring_wr) free_slots += (int)r->ring_size;
+  return free_slots - r->inflight;
 }
 
 /* An injected record counts in its injection's window, because the block

@@ -51,10 +51,13 @@ class hbd_record_scoreboard;
     string msg;
     int rc;
     for (int i = 0; i < 64; i++) rec.w[i] = word(d.r.bytes, i);
+    // Slot addresses wrap modulo 2^32, so the offset from the base is taken
+    // in 32 bits and may come from an address below it.
     rec.slot = ring_size != 0 ? (d.r.addr - ring_base) / 256 : 0;
+    rec.addr = d.r.addr;
     rec.okay = d.r.resp == 0;
     rec.edge_n = d.edge_n;
-    `CHECK(d.r.addr >= ring_base && (ring_size == 0 || rec.slot < ring_size),
+    `CHECK((d.r.addr - ring_base) % 256 == 0 && (ring_size == 0 || rec.slot < ring_size),
            ("record written at 0x%08x outside the ring at 0x%08x of %0d slots", d.r.addr,
             ring_base, ring_size))
 

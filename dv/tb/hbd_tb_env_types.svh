@@ -54,6 +54,7 @@ endfunction
 typedef struct {
   int unsigned w[64];
   int unsigned slot;
+  int unsigned addr;  // AWADDR of the burst
   bit okay;
   longint unsigned edge_n;
 } record_t;

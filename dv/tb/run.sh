@@ -23,7 +23,8 @@ rules2_write_response rules2_frame_length \
 rules3_grid_offset rules3_discard_edges rules3_frame_limits rules3_tile_max rules3_score_limits \
 rules3_split_slots rules3_history_fields rules3_pixel_levels rules3_round_ties \
 rules4_tree_limits rules4_timestamp_wrap rules4_record_mode rules4_swap_failed_load rules4_discard_release \
-rules4_scrub_repeat rules4_ecc_word_alias rules4_irq_sources"
+rules4_scrub_repeat rules4_ecc_word_alias rules4_irq_sources rules4_reserved_bits rules4_ring_rd_range \
+rules4_ring_address_wrap"
 # The middle and large builds run a short set, which covers their parameters
 # at the top level without repeating every case of the default build.
 case $build in

@@ -1265,6 +1265,42 @@ static void test_meet_edges(void) {
     CHECK_EQ(hbd_ref_warnings(r), 0);
     hbd_ref_free(r);
   }
+
+  /* RING_RD at or above RING_SIZE is used as written */
+  {
+    static const uint32_t ring[][3] = {
+        {4, 0, 3}, {4, 4, 3}, {4, 6, 6}, {4, 0xFFFF, 6}, {1, 0, 0}, {1, 1, 0}, {1, 2, 6}, {1, 0xFFFF, 6},
+    };
+
+    for (size_t k = 0; k < sizeof(ring) / sizeof(ring[0]); k++) {
+      hbd_ref_t *r = hbd_ref_new(16, 512, 4, TREES, DEPTH);
+      uint8_t exp[256], mask[256];
+      char msg[200];
+      uint32_t slot = 0, written = 0;
+
+      cyc = 0;
+      load_now(r, 0x10000, img, size);
+      apb(r, HBD_REG_CTRL, HBD_BIT(HBD_CTRL_SWAP));
+      apb(r, HBD_REG_RING_SIZE, ring[k][0]);
+      apb(r, HBD_REG_RING_RD, ring[k][1]);
+      hbd_ref_rec_frame_delay(r, 150);
+      for (int f = 0; f < 6; f++) {
+        uint64_t e0 = hbd_ref_frame(r, cyc + 10, px, 256, 256, 0);
+        cyc = e0 + 200;
+        hbd_ref_advance(r, cyc);
+        if (hbd_ref_rec_pending(r)) {
+          CHECK_EQ(hbd_ref_rec_write(r, 1, slot, NULL, exp, mask, msg, sizeof(msg)), 1);
+          slot = (slot + 1) % ring[k][0];
+          written++;
+        }
+      }
+      CHECK_EQ(written, ring[k][2]);
+      CHECK_EQ(reg(r, HBD_REG_CNT_REC_OVERFLOW), 6 - ring[k][2]);
+      CHECK_EQ(reg(r, HBD_REG_RING_RD), ring[k][1]);
+      CHECK_EQ(hbd_ref_warnings(r), 0);
+      hbd_ref_free(r);
+    }
+  }
 }
 
 /* READ VIEW */

@@ -88,6 +88,15 @@ class hbd_rules4_frames extends hbd_rules4_hook;
   endfunction
 endclass
 
+// Records of pixel frames in the order they were written
+class hbd_rules4_writes extends hbd_rules4_hook;
+  record_t seen_records[$];
+
+  virtual function void seen(record_t r);
+    if (r.okay && (rec_flags(r) & 1) == 0) seen_records.push_back(r);
+  endfunction
+endclass
+
 class hbd_tests_rules4 extends hbd_tests_base;
 
   // MEMORY MAP
@@ -118,6 +127,9 @@ class hbd_tests_rules4 extends hbd_tests_base;
       "rules4_scrub_repeat": return 4000000;
       "rules4_ecc_word_alias": return 4000000;
       "rules4_irq_sources": return 5000000;
+      "rules4_reserved_bits": return 3000000;
+      "rules4_ring_rd_range": return 3000000;
+      "rules4_ring_address_wrap": return 2000000;
       default: return 0;
     endcase
   endfunction
@@ -132,6 +144,9 @@ class hbd_tests_rules4 extends hbd_tests_base;
       "rules4_scrub_repeat": rules4_scrub_repeat();
       "rules4_ecc_word_alias": rules4_ecc_word_alias();
       "rules4_irq_sources": rules4_irq_sources();
+      "rules4_reserved_bits": rules4_reserved_bits();
+      "rules4_ring_rd_range": rules4_ring_rd_range();
+      "rules4_ring_address_wrap": rules4_ring_address_wrap();
       default: ;
     endcase
   endtask
@@ -912,6 +927,266 @@ class hbd_tests_rules4 extends hbd_tests_base;
       `CHECK(irq_level() == (left != 0), ("irq_o %0d after clearing bit %0d, 0x%04x left", irq_level(), k, left))
     end
     rd(REG_IRQ_STATUS);
+    closing_checks();
+  endtask
+
+  // RESERVED BITS OF TREE WORDS
+  // The same trained image is loaded with every reserved bit clear and then
+  // with bits 31:29 of every node word and 31:18 of every leaf word set,
+  // each with its own CRC. The same frames under each must give the same
+  // records word for word, apart from the frame number, the timestamp and
+  // the bank, and the same triggers. A single-bit fault in bit 31 of a root
+  // word of the second image must then be corrected and counted.
+  function bytes_t reserved_set(bytes_t image);
+    bytes_t out = image;
+    longint unsigned nodes = longint'(build.trees) * ((longint'(1) << build.depth) - 1);
+    for (longint unsigned i = 0; i < body_words(); i++) begin
+      int unsigned at = 64 + 4 * int'(i);
+      int unsigned w = {out[at + 3], out[at + 2], out[at + 1], out[at]};
+      w |= i < nodes ? 32'hE000_0000 : 32'hFFFC_0000;
+      put_word(out, at, w);
+    end
+    seal(out);
+    return out;
+  endfunction
+
+  task reserved_run(hbd_case c, hbd_ensemble e, bytes_t image, int unsigned addr, int frames,
+                    output int unsigned numbers[$], output longint unsigned triggers);
+    int unsigned number;
+    longint unsigned earlier = triggers_seen();
+    load(addr, image);
+    write_set(c, 0, 2);
+    for (int unsigned i = 0; i < 4; i++) wr(REG_CLASS_THR0 + 4 * i, e.thr[i]);
+    wr(REG_CTRL, bit_of(CTRL_APPLY) | bit_of(CTRL_SWAP) | bit_of(CTRL_HIST_CLR));
+    numbers.delete();
+    for (int i = 0; i < frames; i++) begin
+      pixel_frame(c.frames[i], number);
+      numbers.push_back(number);
+    end
+    triggers = triggers_seen() - earlier;
+  endtask
+
+  function void records_of(hbd_rules4_writes watch, int unsigned number, output record_t list[$]);
+    list.delete();
+    foreach (watch.seen_records[i])
+      if (watch.seen_records[i].w[1] == number) list.push_back(watch.seen_records[i]);
+  endfunction
+
+  localparam int FRAMES = 4;
+
+  task rules4_reserved_bits();
+    hbd_case c;
+    hbd_ensemble e;
+    hbd_rules4_writes watch = new();
+    bytes_t marked;
+    int unsigned clear_numbers[$], marked_numbers[$];
+    longint unsigned clear_triggers, marked_triggers;
+    record_t clear_list[$], marked_list[$];
+    int unsigned corrected, value, number;
+    int tiles, hits, differ;
+
+    c = load_case(case_name("main256"));
+    e = c.ens[0];
+    tiles = tiles_of(c);
+    bring_up();
+    on_record(watch);
+    marked = reserved_set(e.image);
+    differ = 0;
+    foreach (marked[i]) differ += marked[i] != e.image[i];
+    `CHECK(differ > 0 && marked.size() == e.image.size(), ("the image with reserved bits set equals the clean image"))
+
+    reserved_run(c, e, e.image, IMAGE_A, FRAMES, clear_numbers, clear_triggers);
+    reserved_run(c, e, marked, IMAGE_B, FRAMES, marked_numbers, marked_triggers);
+    rd_value(REG_LOAD_STATUS, value);
+    `CHECK((value & 32'hF) == 0, ("load of the image with reserved bits set failed with cause %0d", value & 32'hF))
+
+    hits = 0;
+    for (int i = 0; i < FRAMES; i++) begin
+      records_of(watch, clear_numbers[i], clear_list);
+      records_of(watch, marked_numbers[i], marked_list);
+      `CHECK(clear_list.size() == tiles + 1 && marked_list.size() == tiles + 1,
+             ("frame %0d of %0d: %0d records with reserved bits clear and %0d with them set, %0d expected", i,
+              FRAMES, clear_list.size(), marked_list.size(), tiles + 1))
+      if (clear_list.size() != marked_list.size()) continue;
+      foreach (clear_list[k]) begin
+        record_t a = clear_list[k];
+        record_t b = marked_list[k];
+        differ = -1;
+        for (int w = 0; w < 64 && differ < 0; w++) begin
+          int unsigned keep = w == 5 ? ~(32'd1 << 8) : 32'hFFFF_FFFF;
+          if (w >= 1 && w <= 3) continue;
+          if (((a.w[w] ^ b.w[w]) & keep) != 0) differ = w;
+        end
+        `CHECK(differ < 0, ("frame %0d record %0d: word %0d is 0x%08x with reserved bits set, 0x%08x with them clear",
+                            i, k, differ, differ < 0 ? 0 : b.w[differ], differ < 0 ? 0 : a.w[differ]))
+        if ((a.w[0] & 32'hFF) == 1 && ((a.w[0] >> 10) & 1) != 0) hits++;
+      end
+    end
+    `CHECK(marked_triggers == clear_triggers,
+           ("trigger_o rose %0d times with reserved bits set and %0d with them clear", marked_triggers,
+            clear_triggers))
+    info($sformatf("%0d frames compared, %0d hitting tiles and %0d triggers in each run", FRAMES, hits,
+                   clear_triggers));
+
+    // a corrected fault in a reserved bit
+    rd_value(REG_CNT_ECC_CORR, corrected);
+    wr(REG_ECC_INJ_WORD, 0);
+    wr(REG_ECC_INJ, 31 << ECC_INJ_A_LSB | 31 << ECC_INJ_B_LSB | bit_of(ECC_INJ_ARM));
+    load(IMAGE_A, marked);
+    rd_value(REG_ECC_INJ, value);
+    `CHECK((value & bit_of(ECC_INJ_ARM)) == 0, ("fault in bit 31 of body word 0 not written"))
+    ctrl(CTRL_SWAP);
+    pixel_frame(c.frames[FRAMES], number);
+    rd_value(REG_CNT_ECC_CORR, value);
+    `CHECK(value > corrected, ("CNT_ECC_CORR %0d after a frame over a flipped reserved bit, above %0d expected", value,
+                               corrected))
+    closing_checks();
+  endtask
+
+  // RING_RD AT OR ABOVE RING_SIZE
+  // Frames of one band and two tiles make one frame record each, and each
+  // runs alone, so no record is buffered when the next is made. The test
+  // counts the free slots as RING_RD - RING_WR - 1, plus RING_SIZE when
+  // RING_RD is not above RING_WR, and expects a record written to slot
+  // RING_WR when that count is above 0 and dropped as overflow otherwise.
+  localparam int BAND_W = 128;
+  localparam int BAND_H = 64;
+
+  function hbd_frame band(hbd_frame f);
+    hbd_frame out = new(BAND_W, BAND_H);
+    out.pix = new[BAND_W * BAND_H];
+    for (int y = 0; y < BAND_H; y++)
+      for (int x = 0; x < BAND_W; x++) out.pix[y * BAND_W + x] = f.pix[y * f.w + x];
+    return out;
+  endfunction
+
+  task band_set();
+    wr(REG_FRAME_W, BAND_W);
+    wr(REG_FRAME_H, BAND_H);
+    wr(REG_TILE_LOG2, 6);
+    wr(REG_GRID_X0, 0);
+    wr(REG_GRID_Y0, 0);
+    wr(REG_TILES_X, 2);
+    wr(REG_TILES_Y, 1);
+    wr(REG_RECORD_MODE, 1);
+    wr(REG_CTRL, bit_of(CTRL_APPLY));
+  endtask
+
+  // One frame with the ring as it stands, checked against the free-slot count
+  task ring_frame(hbd_frame f, hbd_rules4_writes watch, int unsigned base, int unsigned size, int unsigned rd,
+                  ref int unsigned slot, input string what);
+    int unsigned made, written, dropped, value, wrp;
+    int free_slots = int'(rd) - int'(slot) - 1 + (rd <= slot ? int'(size) : 0);
+    bit kept = size != 0 && free_slots > 0;
+    int seen_before = watch.seen_records.size();
+    int unsigned number;
+
+    rd_value(REG_CNT_REC_MADE, made);
+    rd_value(REG_CNT_REC_WRITTEN, written);
+    rd_value(REG_CNT_REC_OVERFLOW, dropped);
+    pixel_frame(f, number);
+    rd_value(REG_CNT_REC_MADE, value);
+    `CHECK(value == made + 1, ("%s: CNT_REC_MADE rose by %0d over one frame, 1 expected", what, value - made))
+    rd_value(REG_CNT_REC_WRITTEN, value);
+    `CHECK(value == written + kept, ("%s, RING_WR %0d, %0d free: CNT_REC_WRITTEN rose by %0d, %0d expected", what,
+                                      slot, free_slots, value - written, kept))
+    rd_value(REG_CNT_REC_OVERFLOW, value);
+    `CHECK(value == dropped + !kept, ("%s, RING_WR %0d, %0d free: CNT_REC_OVERFLOW rose by %0d, %0d expected", what,
+                                       slot, free_slots, value - dropped, !kept))
+    `CHECK(watch.seen_records.size() == seen_before + kept,
+           ("%s: %0d records written, %0d expected", what, watch.seen_records.size() - seen_before, kept))
+    if (kept && watch.seen_records.size() == seen_before + 1) begin
+      record_t r = watch.seen_records[seen_before];
+      int unsigned want = base + 256 * slot;
+      bytes_t stored = mem_get(want, 256);
+      bit same = 1'b1;
+      `CHECK(r.addr == want && r.w[1] == number,
+             ("%s: frame %0d record written at 0x%08x, frame %0d at 0x%08x (slot %0d) expected", what, r.w[1], r.addr,
+              number, want, slot))
+      for (int i = 0; i < 64; i++) same = same && {stored[4*i+3], stored[4*i+2], stored[4*i+1], stored[4*i]} == r.w[i];
+      `CHECK(same, ("%s: memory at 0x%08x does not hold the record written there", what, want))
+      slot = (slot + 1) % size;
+    end
+    rd_value(REG_RING_WR, wrp);
+    `CHECK(wrp == slot, ("%s: RING_WR %0d, %0d expected", what, wrp, slot))
+    rd_value(REG_RING_RD, value);
+    `CHECK(value == rd, ("%s: RING_RD reads %0d, %0d was written", what, value, rd))
+  endtask
+
+  task ring_phase(hbd_case c, hbd_rules4_writes watch, int unsigned base, int unsigned size, int unsigned rd,
+                  int frames);
+    int unsigned slot = 0;
+    ring_setup(base, size);
+    wr(REG_RING_RD, rd);
+    for (int i = 0; i < frames; i++)
+      ring_frame(band(c.frames[i % 8]), watch, base, size, rd, slot,
+                 $sformatf("RING_SIZE %0d, RING_RD %0d, frame %0d", size, rd, i));
+  endtask
+
+  task rules4_ring_rd_range();
+    hbd_case c;
+    hbd_rules4_writes watch = new();
+
+    c = load_case(case_name("main256"));
+    bring_up(0);
+    on_record(watch);
+    load(IMAGE_A, c.ens[0].image);
+    write_set(c, NEVER_HIT, 1);
+    wr(REG_CTRL, bit_of(CTRL_APPLY) | bit_of(CTRL_SWAP) | bit_of(CTRL_HIST_CLR));
+    band_set();
+
+    // the plain count, then RING_RD at RING_SIZE and above it
+    ring_phase(c, watch, RING, 4, 0, 5);
+    ring_phase(c, watch, RING, 4, 4, 5);
+    ring_phase(c, watch, RING, 4, 6, 7);
+    ring_phase(c, watch, RING, 4, 16'hFFFF, 5);
+
+    // a ring of one slot
+    ring_phase(c, watch, RING, 1, 0, 2);
+    ring_phase(c, watch, RING, 1, 1, 2);
+    ring_phase(c, watch, RING, 1, 2, 3);
+    ring_phase(c, watch, RING, 1, 16'hFFFF, 2);
+    closing_checks();
+  endtask
+
+  // RING ACROSS 2^32
+  // A ring of eight slots from 0xFFFFFC00 has four slots below 2^32 and four
+  // from address 0. Ten records go round it once and into its first slots
+  // again, and each must be written at RING_BASE + 256 * slot modulo 2^32.
+  task rules4_ring_address_wrap();
+    localparam int unsigned TOP_BASE = 32'hFFFF_FC00;
+    hbd_case c;
+    hbd_rules4_writes watch = new();
+    int unsigned slot = 0;
+
+    c = load_case(case_name("main256"));
+    bring_up(0);
+    on_record(watch);
+    load(IMAGE_A, c.ens[0].image);
+    write_set(c, NEVER_HIT, 1);
+    wr(REG_CTRL, bit_of(CTRL_APPLY) | bit_of(CTRL_SWAP) | bit_of(CTRL_HIST_CLR));
+    band_set();
+
+    ring_setup(TOP_BASE, 8);
+    for (int i = 0; i < 7; i++)
+      ring_frame(band(c.frames[i % 8]), watch, TOP_BASE, 8, 0, slot, $sformatf("wrapping ring, frame %0d", i));
+    wr(REG_RING_RD, 7);
+    for (int i = 7; i < 10; i++)
+      ring_frame(band(c.frames[i % 8]), watch, TOP_BASE, 8, 7, slot, $sformatf("wrapping ring, frame %0d", i));
+    `CHECK(watch.seen_records.size() == 10 && watch.seen_records[4].addr == 0,
+           ("%0d records on the wrapping ring, the fifth at 0x%08x, 10 and 0x00000000 expected",
+            watch.seen_records.size(), watch.seen_records.size() > 4 ? watch.seen_records[4].addr : 0))
+
+    // the slot at 0xFFFFFF00 and the one after it
+    ring_setup(32'hFFFF_FF00, 2);
+    wr(REG_RING_RD, 0);
+    slot = 0;
+    ring_frame(band(c.frames[0]), watch, 32'hFFFF_FF00, 2, 0, slot, "ring at 0xFFFFFF00, frame 0");
+    wr(REG_RING_RD, 1);
+    ring_frame(band(c.frames[1]), watch, 32'hFFFF_FF00, 2, 1, slot, "ring at 0xFFFFFF00, frame 1");
+    `CHECK(watch.seen_records.size() == 12 && watch.seen_records[11].addr == 0,
+           ("the record after the slot at 0xFFFFFF00 written at 0x%08x, 0x00000000 expected",
+            watch.seen_records[watch.seen_records.size() - 1].addr))
     closing_checks();
   endtask
 
