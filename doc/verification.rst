@@ -1262,6 +1262,15 @@ part to finish, at 1,595 s, followed by the small set (1,493 s), the mutants
 (1,199 s) and the unit half of coverage (1,123 s). The middle and large sets
 took 795 s and 830 s and the formal tasks 223 s.
 
+At main 9104336, with the compile gate, the cold code of the coverage
+builds at ``-O0``, the reworked env and the new tests, ``.ci/run`` on a
+clean clone with an empty HOME took 1,104 s (18 minutes) of wall time and
+108 minutes of user CPU, with nothing else running on the machine. Every
+part passed: 8,302,412 checks, 94 top-level tests each at the default and
+small builds, 5 middle, 6 large, 59 formal tasks, coverage of 3,520 of
+3,520 lines and 2,074 of 2,075 branches with every cover point hit, and
+mutants 29 killed and m14 proved equivalent.
+
 Compile memory
 ~~~~~~~~~~~~~~
 
