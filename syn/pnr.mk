@@ -50,7 +50,7 @@ pnr_par_features_flux  := $(PNR_DEFAULT) AGE_W 79 T_TOK 1 T_HIST 3 T_MIN 10 T_LO
 # router ran out of memory, and still holds the 167 um leaf macro and the
 # 5,004 ports. The core's right edge is the first site boundary past the
 # leaf macro, so no strip of rows is left beside it.
-pnr_opt_tree_lane      := CORE_UTILIZATION= DIE_AREA="0 0 157.086 181.44" CORE_AREA="1.08 1.08 156.006 180.36" \
+pnr_opt_tree_lane      := CORE_UTILIZATION= DIE_AREA="0 0 185.328 203.04" CORE_AREA="1.08 1.08 184.248 201.96" \
                           MACRO_PLACEMENT_TCL=$(abspath syn/tree_lane_macros.tcl)
 pnr_top_scorer_small   := hbd_scorer
 pnr_par_scorer_small   := $(PNR_SMALL)

@@ -1,7 +1,7 @@
 # PLACEMENT TABLE
 # Every pin of the fakeram and fakeregfile macros is on M4 at the left edge,
 # and the macros block M1 to M4. Each macro is therefore placed in R0 with a
-# row channel of about 18 um to its left, so the pin edge never faces another
+# row channel of about 22 um to its left, so the pin edge never faces another
 # macro. The y origins are multiples of 2.16 um, which keeps every M4 pin on
 # a track and every macro edge on the row grid. The core ends 28 nm past the
 # leaf macro's right edge, because a 2 um strip of rows beside it had no
@@ -9,25 +9,25 @@
 # Keys are {level row col} of the level memories, or leaf. Locations are
 # lower-left corners in um.
 set lane_macro_sites {
-  {5 0 0} {19.008 17.28}
-  {5 1 0} {19.008 56.16}
-  {5 2 0} {19.008 95.04}
-  {5 3 0} {19.008 133.92}
-  {5 4 0} {45.360 17.28}
-  {5 5 0} {45.360 56.16}
-  {5 6 0} {45.360 95.04}
-  {5 7 0} {45.360 133.92}
-  {4 0 0} {71.712 17.28}
-  {4 1 0} {71.712 56.16}
-  {4 2 0} {71.712 95.04}
-  {4 3 0} {71.712 133.92}
-  {2 0 0} {98.064 17.28}
-  {3 0 0} {98.064 56.16}
-  {3 1 0} {98.064 95.04}
-  {1 0 0} {98.064 133.92}
-  {1 0 1} {98.064 149.04}
-  {0 0 0} {98.064 164.16}
-  leaf    {135.648 6.48}
+  {5 0 0} {22.788 19.44}
+  {5 1 0} {22.788 62.64}
+  {5 2 0} {22.788 105.84}
+  {5 3 0} {22.788 149.04}
+  {5 4 0} {54.648 19.44}
+  {5 5 0} {54.648 62.64}
+  {5 6 0} {54.648 105.84}
+  {5 7 0} {54.648 149.04}
+  {4 0 0} {86.562 19.44}
+  {4 1 0} {86.562 62.64}
+  {4 2 0} {86.562 105.84}
+  {4 3 0} {86.562 149.04}
+  {2 0 0} {118.422 19.44}
+  {3 0 0} {118.422 62.64}
+  {3 1 0} {118.422 105.84}
+  {1 0 0} {118.422 149.04}
+  {1 0 1} {118.422 166.32}
+  {0 0 0} {118.422 183.60}
+  leaf    {163.890 6.48}
 }
 
 # PLACE
