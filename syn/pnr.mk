@@ -45,12 +45,15 @@ pnr_top_features_flux  := hbd_features_flux
 pnr_par_features_flux  := $(PNR_DEFAULT) AGE_W 79 T_TOK 1 T_HIST 3 T_MIN 10 T_LOG 1 T_LADD 7 T_OUT 78 ADD_LAT 3
 # The macro placer left the lane's left-edge M4 macro pins 4 um from the next
 # macro with no rows between, and global routing never converged, so the
-# macros are placed by hand with a row channel in front of every pin edge. The
-# fixed die is under half the area of a 250 um die, on which the detailed
-# router ran out of memory, and still holds the 167 um leaf macro and the
-# 5,004 ports. The core's right edge is the first site boundary past the
-# leaf macro, so no strip of rows is left beside it.
-pnr_opt_tree_lane      := CORE_UTILIZATION= DIE_AREA="0 0 185.328 203.04" CORE_AREA="1.08 1.08 184.248 201.96" \
+# macros are placed by hand with a row channel in front of every pin edge.
+# The die lies between the 161 um of the earlier runs and the 250 um on which
+# the detailed router ran out of memory. The core's right edge is the first
+# site boundary past the leaf macro, so no strip of rows is left beside it.
+# No port is placed on the right edge or under the leaf macro, because the
+# macro blocks M1 to M4 there and the nets of right-edge ports overflowed M6
+# above it.
+pnr_opt_tree_lane      := CORE_UTILIZATION= DIE_AREA="0 0 190.026 203.04" CORE_AREA="1.08 1.08 188.946 201.96" \
+                          PLACE_PINS_ARGS="-exclude right:* -exclude bottom:168-191" \
                           MACRO_PLACEMENT_TCL=$(abspath syn/tree_lane_macros.tcl)
 pnr_top_scorer_small   := hbd_scorer
 pnr_par_scorer_small   := $(PNR_SMALL)
