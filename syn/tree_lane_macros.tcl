@@ -1,7 +1,7 @@
 # PLACEMENT TABLE
 # Every pin of the fakeram and fakeregfile macros is on M4 at the left edge,
 # and the macros block M1 to M4. Each macro is therefore placed in R0 with a
-# row channel of about 22 um to its left, so the pin edge never faces another
+# row channel of 22 to 25 um to its left, so the pin edge never faces another
 # macro. The y origins are multiples of 2.16 um, which keeps every M4 pin on
 # a track and every macro edge on the row grid. The core ends 28 nm past the
 # leaf macro's right edge, because a 2 um strip of rows beside it had no
