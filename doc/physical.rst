@@ -243,8 +243,9 @@ A setting that only one unit needs is its ``pnr_opt_<unit>`` entry in
 ``syn/pnr.mk``, with the reason next to it. Three units have one.
 ``rst_sync`` gets a larger core, ``scorer_small`` a wider side halo at the
 lanes' pin edges, and the tree lane has its macros placed by hand
-(``syn/tree_lane_macros.tcl``) in a fixed die of 161.28 um x 181.44 um, with
-the leaf macro against the core edge (see Results).
+(``syn/tree_lane_macros.tcl``) in a fixed die of 190.03 um x 203.04 um, with
+the leaf macro against the core edge and no port on the edge behind it (see
+Results).
 
 Every pin of the ASAP7 fakeram and fakeregfile macros is on M4 at the
 macro's left edge (210 pins on the 33.6 um edge of ``fakeregfile_128x64``),
@@ -261,13 +262,18 @@ and the macros block M1 to M4. The lane has 19 of them:
   channels, and global routing then converged in 16 s. The detailed router
   was stopped by the out-of-memory killer at 15.8 GB in its first iteration
   on that die, which carries 5.2 million M1 to M2 rail vias.
-- The hand placement puts every macro in R0 with a row channel of about
-  18 um in front of its pins: four columns of register files with the small
-  level memories on top of the fourth, and the leaf macro at the right. The
-  die is less than half the area of the 250 um one. The y origins are
+- The hand placement puts every macro in R0 with a row channel in front of
+  its pins: four columns of register files with the small level memories on
+  top of the fourth, and the leaf macro at the right. The y origins are
   multiples of 2.16 um, which keeps every pin on an M4 track and every macro
   edge on the row grid. The leaf macro's right edge meets the core edge, so
-  no strip of rows is left beside it.
+  no strip of rows is left beside it. The channels are 22 to 25 um wide in
+  the 190 um die, against about 18 um in the 161 um die of the earlier runs.
+- The leaf macro fills the right edge of the core, so a port on the die's
+  right edge can only reach the lane's logic over the macro, where M2 and M4
+  are blocked. No port is placed on that edge or on the bottom edge under
+  the macro (``PLACE_PINS_ARGS``), and the 5,019 ports sit on the left, top
+  and bottom edges.
 
 Units
 -----
@@ -604,6 +610,16 @@ table, and a unit whose RTL changed later is reported at that state.
      - 23
      - 0
      - 0
+   * - ``tree_lane``
+     - layout cf8a1cc (RTL of main f1e5897)
+     - 19,321
+     - 19
+     - 1,023
+     - 59
+     - 1,365
+     - 12
+     - 0
+     - 0
 
 Every row passes. Before ``syn/pnr_sta.tcl`` sorted the paths by slack, the
 start and end points it printed were those of the first path group, which is
@@ -622,55 +638,42 @@ the paths from its RAM wrapper's write buffer into the register-file
 macros' write-data pins. Its rerun with the 20 ps margin passes with 2.2 ps
 there. Only the ``recorder`` row was run with the margin.
 
-``tree_lane`` has no row, and it is a miss after three runs at the current
-RTL. The run with the earlier floorplan was
-stopped in global routing (see Floorplan settings). The first run of the
-hand placement at the current RTL, started from scratch by
-``make pnr-tree_lane``, finished global routing with no overflow, and its
-detailed routing converged in 57 minutes with a peak of 12 GB. Every net
-was routed, with WC setup and hold slacks of 1,074 ps and 51 ps and a BC
-setup slack of 1,394 ps (timed with the final report's constraints, because
-the flow stopped before writing its own). The run fails sign-off for two
-reasons:
+``tree_lane`` is signed off at the fifth run of the hand placement, the
+second at a die larger than 161 um. The earlier runs at the current RTL, all
+started from scratch by ``make pnr-tree_lane``, went as follows:
 
-- The BC hold slack is -7.8 ps (TNS -19.4 ps) on the maintenance write-data
-  paths into the register-file macros. The ``fakeregfile_128x64`` Liberty
-  model has a 50 ps hold time on ``wdata_in``, and its clock pin arrives
-  about 29 ps after that of the driving flop. The flow's hold repair after
-  global routing left these paths with a few ps of slack, and the detailed
-  routes took them away.
-- The flow's final report failed its VSS connectivity check on 632 rail
-  shapes of a 2.2 um strip of rows between the leaf macro's halo and the
-  core edge. The strip holds only end caps and no power strap reaches it.
+- In a 161.28 um x 181.44 um die the first run routed every net (detailed
+  routing converged in 57 minutes with a peak of 12 GB) but failed sign-off
+  on a BC hold slack of -7.8 ps at the register files' write-data pins,
+  which have a 50 ps hold time, and on the VSS connectivity of a 2.2 um
+  strip of rows beside the leaf macro.
+- The second run put the leaf macro against the core edge and repaired hold
+  with the 20 ps margin (``HOLD_SLACK_MARGIN``). Global routing ended its 30
+  congestion iterations with 59 overflowed edges (55 on M6). Reruns with 100
+  iterations, or with ``-allow_congestion`` on the first global route, did
+  not reach detailed routing, because the flow's own incremental reroutes
+  refuse any overflow.
+- The third run went back to the first floorplan with the core 4.2 um
+  narrower, so the core ends 28 nm past the leaf macro. Global routing ended
+  with 34 overflowed edges (28 on M6, 6 on M4).
+- The fourth run scaled the placement to a 185.33 um x 203.04 um die, with
+  every row channel widened in proportion and the leaf macro against the
+  core edge. Global routing ended with 163 overflowed edges (109 on M6, 31
+  on M4) and stopped the flow (GRT-0116) after 30 minutes. Every congested
+  edge of its congestion report lay at x > 170 um, over the leaf macro, and
+  the nets named there were ports on the die's right edge (1,233 of the
+  5,019 ports), which can only reach the logic over the macro on M6.
 
-The second run places the leaf macro against the core edge and repairs hold
-with a 20 ps margin (``HOLD_SLACK_MARGIN``). Its placement came out
-differently, and global routing ended the stock 30 congestion iterations
-with 59 overflowed edges (55 of them on M6). A rerun of global routing
-with 100 iterations was still iterating after 20 minutes and was stopped.
-Two more reruns from the clock-tree database passed ``-allow_congestion``
-to the first global route, once with and once without the repair after it
-(``SKIP_INCREMENTAL_REPAIR``). Both stopped at an incremental reroute of the
-flow's own, first after the repair and then after the power recovery, which
-the flow runs in every case and which refuses any overflow. So the stock
-flow cannot hand a congested global route to the detailed router, and the
-lane needs a placement whose global routing converges. Those global-routing
-settings were taken out of ``syn/pnr.mk`` again.
-
-The third run goes back to the first run's floorplan, with the leaf macro
-where it was, and removes the strip instead: the die and core are 4.2 um
-narrower, so the core's right edge is the first site boundary past the leaf
-macro (28 nm beyond it). It keeps the 20 ps hold margin. Its placement again
-came out differently from the first run's, and global routing ended its 30
-congestion iterations with 34 overflowed edges (28 on M6 and 6 on M4) and
-stopped the flow (GRT-0116) after 51 minutes. The lane's best figures stay
-those of the first run. Every run placed the same 19 macros and 5,004 ports
-in a die of about 160 um, and the overflow sits on the upper layers between
-the macro columns, so the lane is unlikely to close alone at this die size.
-What would close it is laying the lane out inside the scorer, where most of
-its ports become nets between the scorer's flops and the lane, or a die
-between the 161 um of these runs and the 250 um on which the detailed router
-ran out of memory.
+So the overflow of the second to fourth runs came from the ports behind the
+leaf macro, which the first run's strip of rows had let through. The fifth
+run keeps the leaf macro against the core edge in a 190.03 um x 203.04 um
+die, with channels of 22 to 25 um, and places no port on the right edge or
+on the bottom edge under the macro. Global routing converged with no
+overflow in 6 minutes, and detailed routing converged to zero violations in
+50 minutes with a peak of 16.0 GB, which is the largest the router has held
+on this machine. Its detailed router was paused twice, for 64 s in all,
+while the machine was short of memory. The flow took 1 h 46 min with four
+threads, beside other layouts and builds.
 
 ``div``, ``ensemble`` and ``moments_small`` (``hbd_moments`` whole at the
 small build) were laid out from scratch at main a2c80a5 with four threads
