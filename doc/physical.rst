@@ -186,12 +186,15 @@ and the log2 row are now at the widths of the feature engine
 (``syn/synth.mk``).
 
 ``make synth`` on the full default build at main a2c80a5, whose RTL is that
-of the unit rows above, gave 519,484 cells, 68,844 flops and 341 macros, with
+of the unit rows above, and again at main 54a292a, which has the same RTL,
+gave 519,484 cells, 68,844 flops and 341 macros, with
 68,088 um² of cells and 131,591 um² of macros. The worst WC setup slack is
 +558 ps and the worst BC setup slack +1,098 ps, with a TNS of 0 at both
 corners. The worst WC path runs from ``apb_paddr[10]`` to a counter register
 of ``hbd_regs``, a path from an input that carries the 30 % port delay. The
-synthesis step took 16 minutes and held 1.6 GB beside two layouts. An
+synthesis step took 16 minutes and held 1.6 GB beside two layouts at
+a2c80a5, and 30 minutes at 54a292a beside four layouts and several
+simulation builds. An
 earlier attempt at the same RTL was stopped by the kernel's out-of-memory
 killer, while two detailed routers held most of the machine's memory.
 

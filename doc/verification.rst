@@ -203,9 +203,10 @@ Rules and limits that follow from this:
 Accuracy
 --------
 
-``make accuracy`` at main a2c80a5 measures 99.940 % of 21,656 tile-frames
-equal to the double-precision ensemble with 13 disagreements, the same
-figures as at the RTL before the release-review fixes. The 95 % interval of that
+``make accuracy`` at main a2c80a5 and again at main 54a292a, which has the
+same RTL and testbench, measures 99.940 % of 21,656 tile-frames equal to the
+double-precision ensemble with 13 disagreements, the same figures as at the
+RTL before the release-review fixes. The 95 % interval of that
 count reaches down to about 99.90 %, so the target is met with a thin
 margin. LOGFLUX_A causes 5 of the 13 (COV_B 3, one each for CY_A, VARY_A,
 COV_A, DCX and DCY). In several of them the threshold sits exactly on a test
