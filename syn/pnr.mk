@@ -71,7 +71,17 @@ pnr_par_features_small := $(PNR_SMALL)
 $(foreach unit,ingress recorder trigger injector regs model_store moments_beat tree_lane ensemble,\
   $(eval pnr_top_$(unit) := hbd_$(unit))$(eval pnr_par_$(unit) := $(PNR_DEFAULT)))
 
-PNR_UNIT ?= $(PNR_UNITS)
+# SCORER WITH HARDENED LANES
+# hbd_scorer at the small build, with its lane laid out first as a block
+# (BLOCKS in the flow) and placed four times in the scorer as a macro. The
+# scorer's config is syn/<unit>/config.mk and the block's is
+# syn/<unit>/<block>/config.mk, the folder layout the flow expects. Every
+# setting is in those configs, because the flow hands its own command line
+# down to the block's build.
+PNR_HIER_UNITS += scorer_hier
+pnr_blocks_scorer_hier := hbd_tree_lane
+
+PNR_UNIT ?= $(PNR_UNITS) $(PNR_HIER_UNITS)
 
 PNR_FLOW = make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   DESIGN_NAME=$(pnr_top_$*) DESIGN_NICKNAME=$* WORK_HOME=$(PNR_WORK)/$* NUM_CORES=$(PNR_CORES) \
@@ -80,13 +90,16 @@ PNR_LOG = $(PNR_WORK)/$*/logs/asap7/$*/base
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-sta-,$(PNR_UNITS))
 
+# A hierarchical unit has one table row per block and one for the parent.
+PNR_ROWS = $(foreach unit,$(PNR_UNIT),$(if $(filter $(unit),$(PNR_HIER_UNITS)),$(call pnr_hier_rows,$(unit)),$(unit)))
+
 # LAYOUT AND SIGN-OFF TABLE
 pnr: $(addprefix pnr-,$(PNR_UNIT))
-	python3 syn/pnr_summary.py $(PNR_WORK) $(PNR_UNIT)
+	python3 syn/pnr_summary.py $(PNR_WORK) $(PNR_ROWS)
 
 # Times and tabulates layouts that have already finished, without running the flow.
 pnr-report: $(addprefix pnr-sta-,$(PNR_UNIT))
-	python3 syn/pnr_summary.py $(PNR_WORK) $(PNR_UNIT)
+	python3 syn/pnr_summary.py $(PNR_WORK) $(PNR_ROWS)
 
 # A unit whose flow fails leaves no timing log, and the table reports it.
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
@@ -101,3 +114,59 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 $(addprefix pnr-sta-,$(PNR_UNITS)): pnr-sta-%:
 	@$(PNR_FLOW) RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) RUN_LOG_NAME_STEM=pnr_sta run > /dev/null 2>&1 \
 	  || echo "pnr $* timing step failed, see $(PNR_LOG)/pnr_sta.log"
+
+# HIERARCHICAL UNITS
+# Each block is built to its abstract and timed alone, then the parent is
+# built and timed. The parent's build finds the blocks' abstracts up to date.
+# Flow logs are flow_<block>.log and flow.log in the unit's work area, each
+# with start, end and exit lines.
+PNR_HIER_FLOW = make -f $(FLOW_HOME)/Makefile WORK_HOME=$(PNR_WORK)/$(1) NUM_CORES=$(PNR_CORES) \
+  DESIGN_CONFIG=$(abspath syn/$(1)/$(if $(2),$(2)/)config.mk)
+PNR_HIER_STA = $(PNR_HIER_FLOW) RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) RUN_LOG_NAME_STEM=pnr_sta run
+pnr_hier_rows = $(addprefix $(1)/,$(pnr_blocks_$(1))) $(1)
+pnr_hier_log = $(PNR_WORK)/$(1)/$(if $(2),flow_$(2).log,flow.log)
+pnr_hier_base = $(PNR_WORK)/$(1)/logs/asap7/$(1)$(if $(2),_$(2))/base
+
+# Runs one flow with its log and fails when the flow fails.
+define pnr_hier_run
+@mkdir -p $(PNR_WORK)/$(1)
+@rm -f $(call pnr_hier_base,$(1),$(2))/pnr_sta.log
+@echo "pnr $(1)$(if $(2),/$(2)) started $$(date '+%F %T')"
+@( echo "start $$(date '+%F %T')"; $(call PNR_HIER_FLOW,$(1),$(2)) $(3); status=$$?; \
+  echo "end $$(date '+%F %T')"; echo "exit $$status" ) > $(call pnr_hier_log,$(1),$(2)) 2>&1
+@grep -qx 'exit 0' $(call pnr_hier_log,$(1),$(2)) \
+  || { echo "pnr $(1)$(if $(2),/$(2)) failed, see $(call pnr_hier_log,$(1),$(2))"; exit 1; }
+endef
+
+define PNR_HIER_BLOCK_RULES
+.PHONY: pnr-$(1)/$(2) pnr-sta-$(1)/$(2)
+pnr-$(1)/$(2):
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at the OpenROAD flow scripts"; exit 1; }
+	$$(call pnr_hier_run,$(1),$(2),generate_abstract)
+	@$(MAKE) --no-print-directory pnr-sta-$(1)/$(2)
+
+pnr-sta-$(1)/$(2):
+	@$(call PNR_HIER_STA,$(1),$(2)) > /dev/null 2>&1 || echo "pnr $(1)/$(2) timing step failed"
+endef
+
+# A failed block or parent leaves no timing log, and the table reports it. The
+# parent is not started after a failed block.
+define PNR_HIER_RULES
+.PHONY: pnr-$(1) pnr-sta-$(1) pnr-parent-$(1) pnr-sta-parent-$(1)
+pnr-$(1):
+	@$(MAKE) --no-print-directory $(addprefix pnr-$(1)/,$(pnr_blocks_$(1))) \
+	  && $(MAKE) --no-print-directory pnr-parent-$(1) || true
+
+pnr-parent-$(1):
+	$$(call pnr_hier_run,$(1),,)
+	@$(MAKE) --no-print-directory pnr-sta-parent-$(1)
+
+pnr-sta-$(1): $(addprefix pnr-sta-$(1)/,$(pnr_blocks_$(1))) pnr-sta-parent-$(1)
+
+pnr-sta-parent-$(1):
+	@$(call PNR_HIER_STA,$(1)) > /dev/null 2>&1 || echo "pnr $(1) timing step failed"
+endef
+
+$(foreach unit,$(PNR_HIER_UNITS),\
+  $(foreach block,$(pnr_blocks_$(unit)),$(eval $(call PNR_HIER_BLOCK_RULES,$(unit),$(block))))\
+  $(eval $(call PNR_HIER_RULES,$(unit))))

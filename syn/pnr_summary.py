@@ -18,9 +18,13 @@ CORNER = re.compile(
 def read_unit(work, unit):
     """Returns the unit's table row, or a list of the reasons it has none."""
     errors = []
-    base = work / unit / "logs" / "asap7" / unit / "base"
+    # A block of a hierarchical unit is named unit/block. It shares the
+    # unit's work area, and the flow calls it unit_block.
+    area, _, block = unit.partition("/")
+    name = f"{area}_{block}" if block else area
+    base = work / area / "logs" / "asap7" / name / "base"
 
-    flow = work / unit / "flow.log"
+    flow = work / area / (f"flow_{block}.log" if block else "flow.log")
     if not flow.is_file():
         return [f"no flow log {flow}"]
     if not flow.read_text(errors="replace").rstrip().endswith("exit 0"):
@@ -47,11 +51,11 @@ def read_unit(work, unit):
         if not line.startswith("pnr: "):
             continue
         match = COUNTS.match(line)
-        if match and match.group(1) == unit and counts is None:
+        if match and match.group(1) == name and counts is None:
             counts = match.groups()[1:]
             continue
         match = CORNER.match(line)
-        if match and match.group(1) == unit and match.group(2) not in corners:
+        if match and match.group(1) == name and match.group(2) not in corners:
             corners[match.group(2)] = match.groups()[2:]
             continue
         errors.append(f"unparsed line in {log}: {line}")
