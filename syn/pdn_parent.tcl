@@ -33,7 +33,9 @@ foreach inst [find_macros] {
   }
 }
 
-set halo "$::env(MACRO_ROWS_HALO_X) $::env(MACRO_ROWS_HALO_Y) $::env(MACRO_ROWS_HALO_X) $::env(MACRO_ROWS_HALO_Y)"
+# The grids keep the platform's 2 um halo. The parent's row halo is larger and
+# would cut the straps that cross the channels between the blocks.
+set halo {2.0 2.0 2.0 2.0}
 if {[llength $block_masters] > 0} {
   define_pdn_grid -macro -cells [lsort -unique $block_masters] -halo $halo \
     -voltage_domains {CORE} -name {blocks}

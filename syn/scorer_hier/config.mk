@@ -29,14 +29,22 @@ export BC_LIB_FILES += $(HBD_LANE)_BC.lib
 # FLOORPLAN
 # Two lanes are stacked at the left core edge in R0 and two at the right in
 # MY, so the lanes' pinless edges face the die edges and their right, top and
-# bottom pins face the scorer logic in the middle and in 13 um channels. The
-# MY lanes sit half an M5 pitch off the site grid, which keeps their mirrored
-# M5 pins on tracks. The token queue's register files are placed by hand as
-# well, with a row channel in front of each pin edge.
+# bottom pins face the scorer logic in the middle and in 26 um channels. Each
+# channel takes the stubs of up to 2,200 lane pins at two-track spacing, and
+# the scorer's wires reach the lanes over them on M6 and M7. The MY lanes sit
+# half an M5 pitch off the site grid, which keeps their mirrored M5 pins on
+# tracks. The token queue's register files are placed by hand as well, with
+# a row channel in front of each pin edge.
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 349.92 324.0
-export CORE_AREA = 4.32 4.32 345.6 319.68
+export DIE_AREA = 0 0 371.52 362.88
+export CORE_AREA = 4.32 4.32 367.2 358.56
 export MACRO_PLACEMENT_TCL = $(HBD_ROOT)/syn/scorer_hier/macros.tcl
+
+# Rows are cut 26 um above and below every macro, so the channels hold no
+# rows. They carry only the wires of the lane pins, and the detailed
+# router's memory grows with the row area, whose rails and vias it keeps.
+# The rows of the middle hold the scorer logic at about 30 % utilization.
+export MACRO_ROWS_HALO_Y = 25.92
 
 # The macro grids of the flow's parent grid do not fit RAM macros.
 export PDN_TCL = $(HBD_ROOT)/syn/pdn_parent.tcl

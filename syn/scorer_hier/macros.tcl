@@ -1,10 +1,10 @@
 # LANES
 # Lower-left corners in um and orientations of the four lanes.
 set lane_sites {
-  0 {4.320 17.280 R0}
-  1 {4.320 168.480 R0}
-  2 {207.336 17.280 MY}
-  3 {207.336 168.480 MY}
+  0 {4.320 30.240 R0}
+  1 {4.320 194.400 R0}
+  2 {228.936 30.240 MY}
+  3 {228.936 194.400 MY}
 }
 
 # QUEUE
@@ -14,7 +14,7 @@ set lane_sites {
 # every M4 pin on a track, and the channel between the lanes at mid height
 # stays clear.
 set queue_columns {155.520 174.528 193.536}
-set queue_rows {25.92 47.52 69.12 90.72 112.32 133.92}
+set queue_rows {38.88 60.48 82.08 103.68 125.28 146.88}
 
 # PLACE
 set block [ord::get_db_block]
