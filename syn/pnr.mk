@@ -8,11 +8,11 @@ PNR_SMALL   := PIXEL_W 12 TILE_MAX 64 LANES 4 TREES 64 DEPTH 4
 # Every unit is laid out alone with syn/config.mk and syn/constraint.sdc. The
 # widths below are those the default build passes down, taken from its
 # elaborated hierarchy. A module instantiated at several widths is laid out
-# at its widest, and hbd_scorer only at the small build.
+# at its widest. hbd_scorer is laid out with its lanes as blocks, below.
 PNR_UNITS := crc32 ingress recorder rst_sync trigger axi_rd injector regs model_store \
              moments_beat moments_seg moments_acc moments_mul history \
              mul_34x52 mul_43x43 div log2 features_adder features_flux \
-             tree_lane ensemble scorer_small scorer_lane moments_small features_small
+             tree_lane ensemble moments_small features_small
 
 pnr_top_crc32          := hbd_crc32
 pnr_par_crc32          :=
@@ -52,16 +52,6 @@ pnr_par_features_flux  := $(PNR_DEFAULT) AGE_W 79 T_TOK 1 T_HIST 3 T_MIN 10 T_LO
 # leaf macro, so no strip of rows is left beside it.
 pnr_opt_tree_lane      := CORE_UTILIZATION= DIE_AREA="0 0 157.086 181.44" CORE_AREA="1.08 1.08 156.006 180.36" \
                           MACRO_PLACEMENT_TCL=$(abspath syn/tree_lane_macros.tcl)
-pnr_top_scorer_small   := hbd_scorer
-pnr_par_scorer_small   := $(PNR_SMALL)
-# The lanes' register-file macros have every pin on one side edge, so a wide
-# side halo keeps a row channel in front of each pin edge for escape routes.
-pnr_opt_scorer_small   := CORE_UTILIZATION=30 MACRO_PLACE_HALO="10 2"
-# Four lanes of exactly the default build's shape (16 slots, depth 6), so
-# that the default lane logic is laid out inside the scorer.
-pnr_top_scorer_lane    := hbd_scorer
-pnr_par_scorer_lane    := PIXEL_W 12 TILE_MAX 64 LANES 4 TREES 64 DEPTH 6
-pnr_opt_scorer_lane    := $(pnr_opt_scorer_small)
 # The moments and feature units are laid out whole at the small build, so
 # that the paths between their sub-units are timed after routing.
 pnr_top_moments_small  := hbd_moments
