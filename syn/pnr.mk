@@ -8,11 +8,11 @@ PNR_SMALL   := PIXEL_W 12 TILE_MAX 64 LANES 4 TREES 64 DEPTH 4
 # Every unit is laid out alone with syn/config.mk and syn/constraint.sdc. The
 # widths below are those the default build passes down, taken from its
 # elaborated hierarchy. A module instantiated at several widths is laid out
-# at its widest, and hbd_scorer only at the small build.
+# at its widest. hbd_scorer is laid out with its lanes as blocks, below.
 PNR_UNITS := crc32 ingress recorder rst_sync trigger axi_rd injector regs model_store \
              moments_beat moments_seg moments_acc moments_mul history \
              mul_34x52 mul_43x43 div log2 features_adder features_flux \
-             tree_lane ensemble scorer_small scorer_lane moments_small features_small
+             tree_lane ensemble moments_small features_small
 
 pnr_top_crc32          := hbd_crc32
 pnr_par_crc32          :=
@@ -55,16 +55,6 @@ pnr_par_features_flux  := $(PNR_DEFAULT) AGE_W 79 T_TOK 1 T_HIST 3 T_MIN 10 T_LO
 pnr_opt_tree_lane      := CORE_UTILIZATION= DIE_AREA="0 0 190.026 203.04" CORE_AREA="1.08 1.08 188.946 201.96" \
                           PLACE_PINS_ARGS="-exclude right:* -exclude bottom:168-191" \
                           MACRO_PLACEMENT_TCL=$(abspath syn/tree_lane_macros.tcl)
-pnr_top_scorer_small   := hbd_scorer
-pnr_par_scorer_small   := $(PNR_SMALL)
-# The lanes' register-file macros have every pin on one side edge, so a wide
-# side halo keeps a row channel in front of each pin edge for escape routes.
-pnr_opt_scorer_small   := CORE_UTILIZATION=30 MACRO_PLACE_HALO="10 2"
-# Four lanes of exactly the default build's shape (16 slots, depth 6), so
-# that the default lane logic is laid out inside the scorer.
-pnr_top_scorer_lane    := hbd_scorer
-pnr_par_scorer_lane    := PIXEL_W 12 TILE_MAX 64 LANES 4 TREES 64 DEPTH 6
-pnr_opt_scorer_lane    := $(pnr_opt_scorer_small)
 # The moments and feature units are laid out whole at the small build, so
 # that the paths between their sub-units are timed after routing.
 pnr_top_moments_small  := hbd_moments
@@ -74,7 +64,17 @@ pnr_par_features_small := $(PNR_SMALL)
 $(foreach unit,ingress recorder trigger injector regs model_store moments_beat tree_lane ensemble,\
   $(eval pnr_top_$(unit) := hbd_$(unit))$(eval pnr_par_$(unit) := $(PNR_DEFAULT)))
 
-PNR_UNIT ?= $(PNR_UNITS)
+# SCORER WITH HARDENED LANES
+# hbd_scorer at the small build, with its lane laid out first as a block
+# (BLOCKS in the flow) and placed four times in the scorer as a macro. The
+# scorer's config is syn/<unit>/config.mk and the block's is
+# syn/<unit>/<block>/config.mk, the folder layout the flow expects. Every
+# setting is in those configs, because the flow hands its own command line
+# down to the block's build.
+PNR_HIER_UNITS += scorer_hier
+pnr_blocks_scorer_hier := hbd_tree_lane
+
+PNR_UNIT ?= $(PNR_UNITS) $(PNR_HIER_UNITS)
 
 PNR_FLOW = make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   DESIGN_NAME=$(pnr_top_$*) DESIGN_NICKNAME=$* WORK_HOME=$(PNR_WORK)/$* NUM_CORES=$(PNR_CORES) \
@@ -83,13 +83,16 @@ PNR_LOG = $(PNR_WORK)/$*/logs/asap7/$*/base
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-sta-,$(PNR_UNITS))
 
+# A hierarchical unit has one table row per block and one for the parent.
+PNR_ROWS = $(foreach unit,$(PNR_UNIT),$(if $(filter $(unit),$(PNR_HIER_UNITS)),$(call pnr_hier_rows,$(unit)),$(unit)))
+
 # LAYOUT AND SIGN-OFF TABLE
 pnr: $(addprefix pnr-,$(PNR_UNIT))
-	python3 syn/pnr_summary.py $(PNR_WORK) $(PNR_UNIT)
+	python3 syn/pnr_summary.py $(PNR_WORK) $(PNR_ROWS)
 
 # Times and tabulates layouts that have already finished, without running the flow.
 pnr-report: $(addprefix pnr-sta-,$(PNR_UNIT))
-	python3 syn/pnr_summary.py $(PNR_WORK) $(PNR_UNIT)
+	python3 syn/pnr_summary.py $(PNR_WORK) $(PNR_ROWS)
 
 # A unit whose flow fails leaves no timing log, and the table reports it.
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
@@ -104,3 +107,59 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 $(addprefix pnr-sta-,$(PNR_UNITS)): pnr-sta-%:
 	@$(PNR_FLOW) RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) RUN_LOG_NAME_STEM=pnr_sta run > /dev/null 2>&1 \
 	  || echo "pnr $* timing step failed, see $(PNR_LOG)/pnr_sta.log"
+
+# HIERARCHICAL UNITS
+# Each block is built to its abstract and timed alone, then the parent is
+# built and timed. The parent's build finds the blocks' abstracts up to date.
+# Flow logs are flow_<block>.log and flow.log in the unit's work area, each
+# with start, end and exit lines.
+PNR_HIER_FLOW = make -f $(FLOW_HOME)/Makefile WORK_HOME=$(PNR_WORK)/$(1) NUM_CORES=$(PNR_CORES) \
+  DESIGN_CONFIG=$(abspath syn/$(1)/$(if $(2),$(2)/)config.mk)
+PNR_HIER_STA = $(PNR_HIER_FLOW) RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) RUN_LOG_NAME_STEM=pnr_sta run
+pnr_hier_rows = $(addprefix $(1)/,$(pnr_blocks_$(1))) $(1)
+pnr_hier_log = $(PNR_WORK)/$(1)/$(if $(2),flow_$(2).log,flow.log)
+pnr_hier_base = $(PNR_WORK)/$(1)/logs/asap7/$(1)$(if $(2),_$(2))/base
+
+# Runs one flow with its log and fails when the flow fails.
+define pnr_hier_run
+@mkdir -p $(PNR_WORK)/$(1)
+@rm -f $(call pnr_hier_base,$(1),$(2))/pnr_sta.log
+@echo "pnr $(1)$(if $(2),/$(2)) started $$(date '+%F %T')"
+@( echo "start $$(date '+%F %T')"; $(call PNR_HIER_FLOW,$(1),$(2)) $(3); status=$$?; \
+  echo "end $$(date '+%F %T')"; echo "exit $$status" ) > $(call pnr_hier_log,$(1),$(2)) 2>&1
+@grep -qx 'exit 0' $(call pnr_hier_log,$(1),$(2)) \
+  || { echo "pnr $(1)$(if $(2),/$(2)) failed, see $(call pnr_hier_log,$(1),$(2))"; exit 1; }
+endef
+
+define PNR_HIER_BLOCK_RULES
+.PHONY: pnr-$(1)/$(2) pnr-sta-$(1)/$(2)
+pnr-$(1)/$(2):
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at the OpenROAD flow scripts"; exit 1; }
+	$$(call pnr_hier_run,$(1),$(2),generate_abstract)
+	@$(MAKE) --no-print-directory pnr-sta-$(1)/$(2)
+
+pnr-sta-$(1)/$(2):
+	@$(call PNR_HIER_STA,$(1),$(2)) > /dev/null 2>&1 || echo "pnr $(1)/$(2) timing step failed"
+endef
+
+# A failed block or parent leaves no timing log, and the table reports it. The
+# parent is not started after a failed block.
+define PNR_HIER_RULES
+.PHONY: pnr-$(1) pnr-sta-$(1) pnr-parent-$(1) pnr-sta-parent-$(1)
+pnr-$(1):
+	@$(MAKE) --no-print-directory $(addprefix pnr-$(1)/,$(pnr_blocks_$(1))) \
+	  && $(MAKE) --no-print-directory pnr-parent-$(1) || true
+
+pnr-parent-$(1):
+	$$(call pnr_hier_run,$(1),,)
+	@$(MAKE) --no-print-directory pnr-sta-parent-$(1)
+
+pnr-sta-$(1): $(addprefix pnr-sta-$(1)/,$(pnr_blocks_$(1))) pnr-sta-parent-$(1)
+
+pnr-sta-parent-$(1):
+	@$(call PNR_HIER_STA,$(1)) > /dev/null 2>&1 || echo "pnr $(1) timing step failed"
+endef
+
+$(foreach unit,$(PNR_HIER_UNITS),\
+  $(foreach block,$(pnr_blocks_$(unit)),$(eval $(call PNR_HIER_BLOCK_RULES,$(unit),$(block))))\
+  $(eval $(call PNR_HIER_RULES,$(unit))))
