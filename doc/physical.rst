@@ -243,9 +243,8 @@ Floorplan settings
 ------------------
 
 A setting that only one unit needs is its ``pnr_opt_<unit>`` entry in
-``syn/pnr.mk``, with the reason next to it. Three units have one.
-``rst_sync`` gets a larger core, ``scorer_small`` a wider side halo at the
-lanes' pin edges, and the tree lane has its macros placed by hand
+``syn/pnr.mk``, with the reason next to it. Two units have one.
+``rst_sync`` gets a larger core, and the tree lane has its macros placed by hand
 (``syn/tree_lane_macros.tcl``) in a fixed die of 190.03 um x 203.04 um, with
 the leaf macro against the core edge and no port on the edge behind it (see
 Results).
@@ -326,20 +325,16 @@ its widest.
    * - ``features_flux``
      - ``hbd_features_flux``
      - default build and the feature engine's schedule offsets
-   * - ``scorer_small``
-     - ``hbd_scorer``
+   * - ``moments_small``
+     - ``hbd_moments``
      - small build
-   * - ``scorer_lane``
-     - ``hbd_scorer``
-     - small build with ``LANES 4``, ``TREES 64``, ``DEPTH 6`` (lanes of the
-       default build's shape)
-   * - ``moments_small``, ``features_small``
-     - ``hbd_moments``, ``hbd_features``
-     - small build
+   * - ``scorer_hier``, ``features_hier``
+     - ``hbd_scorer``, ``hbd_features``
+     - small build, hierarchical (see Hierarchical units)
 
-``hbd_moments`` and ``hbd_features`` are laid out whole only at the small
-build, and ``hbd_features_shape``, which holds both multipliers and the
-divider, is not laid out on its own.
+``hbd_moments`` is laid out whole only at the small build, and
+``hbd_features_shape``, which holds both multipliers and the divider, is
+laid out only as part of the parent of ``features_hier``.
 
 Gate level
 ----------
@@ -694,37 +689,175 @@ and 2 h 49 min and eight passes, with peaks of 9.6 GB and 10.3 GB.
 The detailed router's memory grows with the unit and through its first
 pass. It holds 3.5 to 5 GB for the 12,000-cell units (``regs``,
 ``model_store``, ``recorder``) and 10 to 14 GB for the units of 20,000 to
-42,000 cells above. Three layouts do not fit in the machine's 24 GB:
+42,000 cells above. Three flat layouts did not fit in the machine's 24 GB,
+and they are no longer in ``PNR_UNITS``:
 
 - ``features_small`` (``hbd_features`` whole at the small build, 73,032
   cells after synthesis) finished global routing with no overflow at main
   a2c80a5. Its detailed router, running alone with four threads, held
   16.5 GB at 20 % of its first pass and 21.3 GB at 70 %, and was stopped by
   the out-of-memory killer at 24.3 GB. A second run with two threads held
-  the same memory at the same point (16.1 GB at 20 %) and was stopped there,
-  because it could not fit either. The glue logic of ``hbd_features`` is
-  therefore laid out in no unit.
-- ``scorer_small`` (``hbd_scorer`` at the small build, with
-  ``MACRO_PLACE_HALO`` widened at the lanes' pin edges) finished global
-  routing with no overflow at main a2c80a5, as it had at an earlier state
-  (93,829 nets, WC setup slack 832 ps, no hold violation). Its detailed
-  router held 12.3 GB at 10 % of its first pass, more than
-  ``features_small`` at that point, and was stopped by the out-of-memory
-  killer at 20.5 GB, beside the global routing of ``features_small``. In two
-  earlier runs it was stopped at 12 GB and as detailed routing began, each
-  beside another layout.
-- ``scorer_lane`` is ``hbd_scorer`` with four lanes of exactly the default
-  build's shape (``LANES 4``, ``TREES 64``, ``DEPTH 6``, so 16 slots a lane),
-  which lays the default lane logic out inside the scorer. It synthesized to
-  109,205 cells, larger than ``scorer_small``, and both of its runs were
-  stopped in global placement to leave memory and time to the others. Its
-  detailed routing cannot be expected to fit where that of ``scorer_small``
-  did not.
+  the same memory at the same point (16.1 GB at 20 %) and was stopped there.
+- ``scorer_small`` (``hbd_scorer`` at the small build) finished global
+  routing with no overflow at main a2c80a5 (93,829 nets, WC setup slack
+  832 ps, no hold violation). Its detailed router held 12.3 GB at 10 % of
+  its first pass and was stopped by the out-of-memory killer at 20.5 GB.
+- ``scorer_lane`` (``hbd_scorer`` with four lanes of the default build's
+  shape) synthesized to 109,205 cells, larger than ``scorer_small``, and both
+  of its runs were stopped in global placement.
 
-Closing these three needs a machine with more memory than ours, more than
-the 24.3 GB that ``features_small`` reached before the end of its first
-pass, or smaller reduced builds, which would no longer hold the default lane
-or the small build's glue logic whole.
+Hierarchical units
+------------------
+
+The glue of ``hbd_features`` and ``hbd_scorer`` is laid out in the flow's
+hierarchical mode instead (``BLOCKS``). A hierarchical unit has a parent
+config in ``syn/<unit>/config.mk`` and one folder per block with its own
+``config.mk``, each of which includes ``syn/config.mk`` and the constraint
+file and adds only floorplan settings with their reasons.
+``make pnr PNR_UNIT=<unit>`` builds every block to its abstract, times it
+alone with ``syn/pnr_sta.tcl``, then lays out and times the parent with the
+blocks placed as macros. The table has one row per block and one for the
+parent, and a block passes or fails by the same rule as a flat unit.
+
+- The abstract step writes one Liberty model per corner (``<block>_WC.lib``
+  and ``<block>_BC.lib``), which the parent adds to its own corner lists,
+  while the flow's block rule names a ``<block>_typ.lib``. Each parent
+  config provides that file, so a finished block is never rebuilt.
+- A block routes on M2 to M5 and brings its grid out on M5, so the parent's
+  M6 straps reach it and the parent routes over it on M6 and M7.
+- The parent's synthesis reads every block as a blackbox. A block
+  instance keeps the parameters of its RTL instance, which the Liberty cell
+  does not declare, so the parent's canonicalize step strips them
+  (``syn/hier_params.tcl``) or retypes each instance to a master named for
+  its widths (``syn/features_hier/masters.tcl``). The two multipliers of
+  ``hbd_features_shape`` share one RTL module and therefore get two masters,
+  each block renaming its top after synthesis (``syn/hier_rename.tcl``).
+
+``scorer_hier`` is ``hbd_scorer`` at the small build with its lane
+(``hbd_tree_lane`` at the small build, one master for the four lanes) as a
+block. ``features_hier`` is ``hbd_features`` at the small build with the
+divider (62/61 bits), both multipliers (24 x 36 and 30 x 30) and the flux
+unit, with the log2 unit flat inside it, as blocks. The parent of
+``features_hier`` holds the engine's sequencing, ``hbd_history`` with its
+memories, the control FIFO and the own logic of ``hbd_features_shape``. The
+two units' configs were written side by side, and they still use two
+different power-grid scripts and two ways of naming masters.
+
+The figures below are from the units' flows at the RTL of main f1e5897,
+timed with ``syn/pnr_sta.tcl``. The two units were run from their own
+branches, each with its own make rules, before those rules were merged into
+the one set in ``syn/pnr.mk``, and ``make pnr`` with the merged rules has
+not been run end to end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - cells
+     - macros
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - unrouted
+     - state
+   * - ``scorer_hier/hbd_tree_lane``
+     - 12,658
+     - 10
+     - 1,203
+     - 55
+     - 1,413
+     - 5.4
+     - 0
+     - 0
+     - signed off
+   * - ``scorer_hier``
+     - 45,128 after synthesis
+     - 22
+     -
+     -
+     -
+     -
+     -
+     -
+     - stopped after clock-tree synthesis
+   * - ``features_hier/hbd_mul_wide_24x36``
+     - 5,805
+     - 0
+     - 1,229
+     - 64
+     - 1,804
+     - 30
+     - 0
+     - 0
+     - signed off
+   * - ``features_hier/hbd_mul_wide_30x30``
+     - 6,353
+     - 0
+     - 1,228
+     - 61
+     - 1,809
+     - 27
+     - 0
+     - 0
+     - signed off
+   * - ``features_hier/hbd_div_62_61``
+     -
+     - 0
+     -
+     -
+     -
+     -
+     -
+     -
+     - not finished (in detailed routing)
+   * - ``features_hier/hbd_features_flux_small``
+     -
+     - 0
+     -
+     -
+     -
+     -
+     -
+     -
+     - not finished (in detailed routing)
+   * - ``features_hier``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run with the final blocks
+
+The lane block's first die (116.64 um) stopped in global routing with 222
+overflowed edges where nets crossed the macro columns near the bottom edge.
+The second, 138.24 um square with the macros moved clear of the pin edges
+(``syn/scorer_hier/hbd_tree_lane/macros.tcl``) and no pin on the left edge,
+routed with no overflow, and its detailed router converged in 42 minutes
+with a peak of 8.7 GB. Its router was stopped once in its second pass, to
+give memory to the default-build lane, and the run was resumed from global
+routing.
+
+The scorer's parent (371.52 um x 362.88 um, the four lanes and the 18
+register files of its feature queue) was started from a lane abstract of
+the lane's clock-tree stage, which has the outline, pins and blocked layers
+of the final one. After clock-tree synthesis its hold repair inserted
+12,704 buffers and stopped at the flow's buffer limit (RSZ-0060) with 7,153
+endpoints still failing hold. The worst path runs from the scorer's flop
+``sc_mnt_head_wdata[120]`` into a lane's ``mnt_head_wdata`` at -393 ps WC.
+The clock reaches the lane's ``clk`` pin at 899 ps, 315 ps of it on one
+long wire to a pin that the lane's pin placer put near one corner of the
+block, and the lane's model adds 371 ps of internal clock latency. A check
+with the routed lane's models gave -214 ps WC. Setup was clean (+755 ps WC
+on placement estimates). This is a clock-tree fault, not an RTL path. What
+would close it is a lane ``clk`` pin at the middle of the lane's edge that
+faces the scorer logic, and a clock tree that brings the lanes' clock in
+earlier by their internal latency. The parent's router memory is also
+unknown, on a core of about 128,500 um².
 
 The gate-level runs are the steps of ``make gates`` on the small build at
 main 20402f7, whose netlist has 264,797 standard cells. The reset check

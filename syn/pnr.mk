@@ -12,7 +12,7 @@ PNR_SMALL   := PIXEL_W 12 TILE_MAX 64 LANES 4 TREES 64 DEPTH 4
 PNR_UNITS := crc32 ingress recorder rst_sync trigger axi_rd injector regs model_store \
              moments_beat moments_seg moments_acc moments_mul history \
              mul_34x52 mul_43x43 div log2 features_adder features_flux \
-             tree_lane ensemble moments_small features_small
+             tree_lane ensemble moments_small
 
 pnr_top_crc32          := hbd_crc32
 pnr_par_crc32          :=
@@ -55,12 +55,10 @@ pnr_par_features_flux  := $(PNR_DEFAULT) AGE_W 79 T_TOK 1 T_HIST 3 T_MIN 10 T_LO
 pnr_opt_tree_lane      := CORE_UTILIZATION= DIE_AREA="0 0 190.026 203.04" CORE_AREA="1.08 1.08 188.946 201.96" \
                           PLACE_PINS_ARGS="-exclude right:* -exclude bottom:168-191" \
                           MACRO_PLACEMENT_TCL=$(abspath syn/tree_lane_macros.tcl)
-# The moments and feature units are laid out whole at the small build, so
-# that the paths between their sub-units are timed after routing.
+# The moments unit is laid out whole at the small build, so that the paths
+# between its sub-units are timed after routing.
 pnr_top_moments_small  := hbd_moments
 pnr_par_moments_small  := $(PNR_SMALL)
-pnr_top_features_small := hbd_features
-pnr_par_features_small := $(PNR_SMALL)
 $(foreach unit,ingress recorder trigger injector regs model_store moments_beat tree_lane ensemble,\
   $(eval pnr_top_$(unit) := hbd_$(unit))$(eval pnr_par_$(unit) := $(PNR_DEFAULT)))
 
@@ -73,6 +71,13 @@ $(foreach unit,ingress recorder trigger injector regs model_store moments_beat t
 # down to the block's build.
 PNR_HIER_UNITS += scorer_hier
 pnr_blocks_scorer_hier := hbd_tree_lane
+
+# FEATURE ENGINE WITH HARDENED ARITHMETIC
+# hbd_features at the small build, with the divider, both multipliers and the
+# flux unit (log2 inside it) laid out first as blocks. Each block's master is
+# named for its widths, because the two multipliers share one RTL module.
+PNR_HIER_UNITS += features_hier
+pnr_blocks_features_hier := hbd_div_62_61 hbd_features_flux_small hbd_mul_wide_24x36 hbd_mul_wide_30x30
 
 PNR_UNIT ?= $(PNR_UNITS) $(PNR_HIER_UNITS)
 

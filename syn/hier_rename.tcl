@@ -1,0 +1,1 @@
+yosys rename $::env(DESIGN_NAME) $::env(HBD_MASTER)

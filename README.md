@@ -140,8 +140,10 @@ configuration (`syn/config.mk`) and one constraint file
 (`syn/constraint.sdc`: 2,778 ps clock, input and output delays of 30 % of the
 period on every port). The full design is far beyond what the flow routes on
 our machines, so the sub-units of `hbd_moments` and `hbd_features` are laid
-out separately at the default build, both units whole at the small build, and
-`hbd_scorer` at reduced builds. A unit is signed off when every net is
+out separately at the default build, `hbd_moments` whole at the small build,
+and `hbd_features` and `hbd_scorer` at the small build in the flow's
+hierarchical mode, with their sub-units hardened first as blocks. A unit or
+block is signed off when every net is
 routed, the router reports no violation and no setup or hold slack is
 negative at WC or BC. The figures of every run are in `doc/physical.rst`
 (Results).
@@ -151,16 +153,19 @@ negative at WC or BC. The figures of every run are in `doc/physical.rst`
 | crc32, rst_sync, axi_rd, ingress, recorder, trigger, injector, regs, model_store, moments_beat, moments_seg, moments_acc, moments_mul, history, mul_34x52, mul_43x43, div, log2, features_adder, features_flux, ensemble | default | signed off |
 | moments_small | small | signed off |
 | tree_lane | default | signed off |
-| features_small | small | does not fit in memory: detailed routing stopped at 24.3 GB in its first pass |
-| scorer_small | small | does not fit in memory: detailed routing stopped at 20.5 GB in its first pass |
-| scorer_lane (four lanes of the default shape) | reduced | not run past placement, larger than scorer_small |
+| scorer_hier: hbd_tree_lane block | small | signed off |
+| scorer_hier: hbd_scorer parent | small | stopped after clock-tree synthesis on hold at the lane inputs |
+| features_hier: both hbd_mul_wide blocks | small | signed off |
+| features_hier: hbd_div and hbd_features_flux blocks | small | not finished |
+| features_hier: hbd_features parent | small | not run with the final blocks |
 
 ## Known issues
 
 Each item is a missed target, an open check or a weakness found by a test, a
 probe or by reasoning, with the document that explains it.
 
-- Release 1.0 is not claimed, because four layout units are not signed off: tree_lane misses, and features_small, scorer_small and scorer_lane need more than the machine's 24 GB in detailed routing (physical implementation, Results).
+- Release 1.0 is not claimed, because the glue of `hbd_scorer` and `hbd_features` is not yet in a signed-off layout. The scorer's hierarchical parent fails hold after clock-tree synthesis at the lane inputs, and the feature engine's divider and flux blocks and its parent have not finished (physical implementation, Hierarchical units).
+- `make pnr` with the merged rules for the two hierarchical units has not been run end to end. Their figures come from runs with each unit's own rules (physical implementation, Hierarchical units).
 - Decision agreement is 99.940 % against a 99.9 % target, a thin margin (verification notes, Accuracy).
 - The default build's lane array and its 16-lane fan-outs are timed only before placement (physical implementation, Timing limits).
 - Timing is shown at the default parameters only (physical implementation, Timing limits).
