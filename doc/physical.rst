@@ -747,7 +747,10 @@ The figures below are from the units' flows at the RTL of main f1e5897,
 timed with ``syn/pnr_sta.tcl``. The two units were run from their own
 branches, each with its own make rules, before those rules were merged into
 the one set in ``syn/pnr.mk``, and ``make pnr`` with the merged rules has
-not been run end to end.
+not been run end to end. The merged rules build each block from its own config,
+while the feature engine's parent config makes its blocks' ``_typ.lib``
+links only in its own block rule, so whether its parent then rebuilds a
+finished block was not checked.
 
 .. list-table::
    :header-rows: 1
