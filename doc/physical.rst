@@ -814,7 +814,7 @@ finished block was not checked.
      -
      -
      -
-     - not finished (in detailed routing)
+     - stopped after 13 minutes of detailed routing, unfinished
    * - ``features_hier/hbd_features_flux_small``
      -
      - 0
@@ -824,7 +824,7 @@ finished block was not checked.
      -
      -
      -
-     - not finished (in detailed routing)
+     - stopped in its third detailed-routing pass (7,096 violations left), unfinished
    * - ``features_hier``
      -
      -
@@ -861,6 +861,19 @@ would close it is a lane ``clk`` pin at the middle of the lane's edge that
 faces the scorer logic, and a clock tree that brings the lanes' clock in
 earlier by their internal latency. The parent's router memory is also
 unknown, on a core of about 128,500 um².
+
+The feature engine's blocks ran two at a time, gated on free memory beside
+the other layouts. Both multipliers routed in under 10 minutes with peaks
+of 2.3 and 2.6 GB. The flux block (24,371 cells after synthesis, log2 flat
+inside it) spent about 30 minutes in its first detailed-routing pass, ended
+it with 13,454 violations and held 9 GB, and the divider (27,199 cells)
+started detailed routing about an hour after it. Both were stopped
+unfinished when the session's time ran out, so the parent was never laid
+out with final blocks. A trial of the parent with placement-stage block
+abstracts (16,232 cells, a 236 um die, +1,043 ps WC setup at placement)
+failed hold repair after clock-tree synthesis, because such an abstract
+models the block's clock pin with 3,538 fF against about 6 fF in a finished
+block, so it shows nothing about the final parent.
 
 The gate-level runs are the steps of ``make gates`` on the small build at
 main 20402f7, whose netlist has 264,797 standard cells. The reset check

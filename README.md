@@ -156,7 +156,7 @@ negative at WC or BC. The figures of every run are in `doc/physical.rst`
 | scorer_hier: hbd_tree_lane block | small | signed off |
 | scorer_hier: hbd_scorer parent | small | stopped after clock-tree synthesis on hold at the lane inputs |
 | features_hier: both hbd_mul_wide blocks | small | signed off |
-| features_hier: hbd_div and hbd_features_flux blocks | small | not finished |
+| features_hier: hbd_div and hbd_features_flux blocks | small | stopped unfinished in detailed routing |
 | features_hier: hbd_features parent | small | not run with the final blocks |
 
 ## Known issues
