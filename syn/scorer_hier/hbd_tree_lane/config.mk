@@ -32,11 +32,8 @@ export PLACE_PINS_ARGS = -exclude left:*
 # 315 ps. The pin placer places the other ports around it.
 export IO_CONSTRAINTS = $(HBD_ROOT)/syn/scorer_hier/hbd_tree_lane/pins.tcl
 
-# With the flow's default of 0.5 the incremental global route after hold
-# repair stopped on a tool error (GRT-0183, heap underflow during 3D maze
-# routing). A slightly lower adjustment gives the maze router other
-# capacities and routes past it.
-export ROUTING_LAYER_ADJUSTMENT = 0.45
+# GLOBAL ROUTE
+export PRE_GLOBAL_ROUTE_TCL = $(HBD_ROOT)/syn/scorer_hier/hbd_tree_lane/grt.tcl
 
 # ABSTRACT
 # The flow's BLOCKS rule names <block>_typ.lib among the targets of the
