@@ -432,15 +432,15 @@ table, and a unit whose RTL changed later is reported at that state.
      - 0
      - 0
    * - ``recorder``
-     - main 6e40266, before the port minimums
-     - 15,521
+     - layout d8c2eb5
+     - 30,929
      - 4
-     - 697
-     - 56
-     - 943
-     - 2.2
-     - not timed
-     - not timed
+     - 32.8
+     - 55.5
+     - 762
+     - 3.0
+     - 132 / 306
+     - 55.1 / 146
      - 0
      - 0
    * - ``trigger``
@@ -686,7 +686,7 @@ table, and a unit whose RTL changed later is reported at that state.
 
 Every row passes. The rows with a layout commit as their state were laid
 out from scratch with the ports' minimum delays by ``make pnr
-PNR_UNIT=<unit>``, two to four flows at a time with two to four threads
+PNR_UNIT=<unit>`` (``recorder`` in two parts, see below), two to four flows at a time with two to four threads
 each, and their RTL is that of the current tree. ``ingress`` and ``regs``
 were laid out after the change of their RTL that ends an open pixel frame at
 an injection request and keeps an arming ``ECC_INJ`` write over the loader's
@@ -704,17 +704,22 @@ by about as much (``tree_lane`` from 19,321 to 22,532 cells, ``ingress``
 from 4,837 to 8,304). This is the cost of an ideal clock at the ports. A
 sender on the same clock tree launches later by its own insertion delay, so
 a layout of the whole block would need far fewer of these buffers. Every
-setup slack stays positive, and the least is still that of ``moments_acc``
-(217 ps at WC). Every row was laid out with the 20 ps hold repair margin
+setup slack stays positive. The least is that of ``recorder`` (32.8 ps at
+WC), whose worst path starts at an input (``reg_ring_cfg_wr``, with its
+833 ps input delay) and passes 18 hold buffers on its way to a staging flop.
+The next is that of ``moments_acc`` (217 ps). Every row was laid out with the 20 ps hold repair margin
 (``HOLD_SLACK_MARGIN``), which keeps the register-file macros' write-data
 pins, with their 50 ps hold time, clear of the hold that the detailed routes
 take away.
 
-``recorder`` was laid out again with the port minimums as well. Its hold
-repair inserted 15,583 buffers after clock-tree synthesis. Its flow was
-held for 25 minutes in global routing to leave memory to the router of
-``ensemble``, and its detailed router had not converged when the session's
-time ran out, so its row is that of its earlier layout.
+``recorder`` with the port minimums grew from 15,521 to 30,929 cells, nearly
+all of them hold buffers on its inputs, and its WC setup slack fell from
+697 ps to 32.8 ps, the least of any row. Its BC hold slack of 3.0 ps is at a
+register-file write-data pin. Its flow was run in two parts with two threads.
+The first part was stopped in detailed routing when the session that ran it
+ended, and the second ran detailed routing again from the same
+global-routing database, at the same RTL and constraints. It converged in
+five passes and 1 h 31 min, with a peak of 8.0 GB.
 
 ``tree_lane`` with the port minimums keeps the floorplan of its fifth run
 below. Its flow took 1 h 17 min with four threads beside other layouts, and
