@@ -636,15 +636,15 @@ table, and a unit whose RTL changed later is reported at that state.
      - 0
      - 0
    * - ``div``
-     - main a2c80a5, before the port minimums
-     - 41,707
+     - layout 5ccf764
+     - 45,339
      - 0
      - 1,169
-     - 52
-     - 1,743
-     - 19
-     - not timed
-     - not timed
+     - 52.6
+     - 1,728
+     - 18.4
+     - 261 / 292
+     - 112 / 139
      - 0
      - 0
    * - ``ensemble``
@@ -765,12 +765,18 @@ on this machine. Its detailed router was paused twice, for 64 s in all,
 while the machine was short of memory. The flow took 1 h 46 min with four
 threads, beside other layouts and builds.
 
-``div`` and ``moments_small`` (``hbd_moments`` whole at the small build)
-were laid out from scratch at main a2c80a5 with four threads each. Each flow
-took 40 to 47 minutes. Detailed routing converged in three or four passes,
-in 24 to 32 minutes, with peaks of 13.7 GB (``div``) and 12.2 GB
-(``moments_small``). The glue logic of
-``hbd_moments`` is therefore timed after routing at the small build.
+``moments_small`` (``hbd_moments`` whole at the small build) was laid out
+from scratch at main a2c80a5 with four threads, beside the earlier ``div``
+run. The two flows took 40 to 47 minutes each, with 24 to 32 minutes of
+detailed routing, and ``moments_small`` peaked at 12.2 GB, so the glue logic of ``hbd_moments`` is timed after routing at the
+small build, before the port minimums. Its run with the port minimums
+reached detailed routing and was stopped there, held back to leave memory to
+the scorer's lane block and ``div``.
+
+``div`` with the port minimums grew from 41,707 to 45,339 cells. Its flow ran
+with two threads beside three other layouts and was paused for 27 minutes in
+detailed routing while memory was short. Detailed routing converged in five
+passes and about 1 h 18 min of running, with a peak of 13.9 GB.
 
 ``log2`` (22,205 cells after synthesis) and ``features_flux`` (27,564)
 finished from the global-routing databases of an earlier run at the same
@@ -834,15 +840,16 @@ memories, the control FIFO and the own logic of ``hbd_features_shape``. The
 two units' configs were written side by side, and they still use two
 different power-grid scripts and two ways of naming masters.
 
-The figures below are from the units' flows at the RTL of main f1e5897,
-timed with ``syn/pnr_sta.tcl``, before the ports' minimum delays, so hold
-at the blocks' ports is not shown. The two units were run from their own
-branches, each with its own make rules, before those rules were merged into
-the one set in ``syn/pnr.mk``, and ``make pnr`` with the merged rules has
-not been run end to end. The merged rules build each block from its own config,
-while the feature engine's parent config makes its blocks' ``_typ.lib``
-links only in its own block rule, so whether its parent then rebuilds a
-finished block was not checked.
+The scorer's rows come from ``make pnr PNR_UNIT=scorer_hier`` with the
+merged rules of ``syn/pnr.mk`` and the ports' minimum delays, at layout
+791c843, timed with ``syn/pnr_sta.tcl``. It built the lane block to its
+abstract, timed it alone and went on to the parent without rebuilding the
+block. The feature engine's rows come from its own branch and make rules at
+the RTL of main f1e5897, before the ports' minimum delays, so hold at those
+blocks' ports is not shown. The merged rules have not been run for
+``features_hier``, and because its parent config makes its blocks'
+``_typ.lib`` links only in its own block rule, whether its parent then
+rebuilds a finished block was not checked.
 
 .. list-table::
    :header-rows: 1
@@ -854,19 +861,23 @@ finished block was not checked.
      - WC hold
      - BC setup
      - BC hold
+     - port hold WC
+     - port hold BC
      - DRC
      - unrouted
      - state
    * - ``scorer_hier/hbd_tree_lane``
-     - 12,658
+     - 14,562
      - 10
-     - 1,203
-     - 55
-     - 1,413
-     - 5.4
+     - 1,070
+     - 60.2
+     - 1,408
+     - 15.3
+     - 120 / 277
+     - 52.5 / 130
      - 0
      - 0
-     - signed off
+     - signed off, layout 791c843
    * - ``scorer_hier``
      - 45,128 after synthesis
      - 22
@@ -876,7 +887,9 @@ finished block was not checked.
      -
      -
      -
-     - stopped after clock-tree synthesis
+     -
+     -
+     - hold not repaired after clock-tree synthesis (-255 ps WC), unfinished, layout 791c843
    * - ``features_hier/hbd_mul_wide_24x36``
      - 5,805
      - 0
@@ -884,9 +897,11 @@ finished block was not checked.
      - 64
      - 1,804
      - 30
+     - not timed
+     - not timed
      - 0
      - 0
-     - signed off
+     - signed off, main f1e5897, before the port minimums
    * - ``features_hier/hbd_mul_wide_30x30``
      - 6,353
      - 0
@@ -894,9 +909,11 @@ finished block was not checked.
      - 61
      - 1,809
      - 27
+     - not timed
+     - not timed
      - 0
      - 0
-     - signed off
+     - signed off, main f1e5897, before the port minimums
    * - ``features_hier/hbd_div_62_61``
      -
      - 0
@@ -906,7 +923,9 @@ finished block was not checked.
      -
      -
      -
-     - stopped after 13 minutes of detailed routing, unfinished
+     -
+     -
+     - stopped after 13 minutes of detailed routing, unfinished, main f1e5897
    * - ``features_hier/hbd_features_flux_small``
      -
      - 0
@@ -916,8 +935,12 @@ finished block was not checked.
      -
      -
      -
-     - stopped in its third detailed-routing pass (7,096 violations left), unfinished
+     -
+     -
+     - stopped in its third detailed-routing pass (7,096 violations left), unfinished, main f1e5897
    * - ``features_hier``
+     -
+     -
      -
      -
      -
@@ -928,51 +951,65 @@ finished block was not checked.
      -
      - not run with the final blocks
 
-The lane block's first die (116.64 um) stopped in global routing with 222
-overflowed edges where nets crossed the macro columns near the bottom edge.
-The second, 138.24 um square with the macros moved clear of the pin edges
-(``syn/scorer_hier/hbd_tree_lane/macros.tcl``) and no pin on the left edge,
-routed with no overflow, and its detailed router converged in 42 minutes
-with a peak of 8.7 GB. Its router was stopped once in its second pass, to
-give memory to the default-build lane, and the run was resumed from global
-routing.
+Before the port minimums, the lane block's first die (116.64 um) stopped in
+global routing with 222 overflowed edges where nets crossed the macro
+columns near the bottom edge. The second, 138.24 um square with the macros
+moved clear of the pin edges (``syn/scorer_hier/hbd_tree_lane/macros.tcl``)
+and no pin on the left edge, routed with no overflow, and its detailed
+router converged in 42 minutes with a peak of 8.7 GB.
 
 The scorer's parent (371.52 um x 362.88 um, the four lanes and the 18
-register files of its feature queue) was started from a lane abstract of
-the lane's clock-tree stage, which has the outline, pins and blocked layers
-of the final one. After clock-tree synthesis its hold repair inserted
-12,704 buffers and stopped at the flow's buffer limit (RSZ-0060) with 7,153
-endpoints still failing hold. The worst path runs from the scorer's flop
-``sc_mnt_head_wdata[120]`` into a lane's ``mnt_head_wdata`` at -393 ps WC.
-The clock reaches the lane's ``clk`` pin at 899 ps, 315 ps of it on one
-long wire to a pin that the lane's pin placer put near one corner of the
-block, and the lane's model adds 371 ps of internal clock latency. A check
-with the routed lane's models gave -214 ps WC. Setup was clean (+755 ps WC
-on placement estimates). This is a clock-tree fault, not an RTL path. What
-would close it is a lane ``clk`` pin at the middle of the lane's edge that
-faces the scorer logic, and a clock tree that brings the lanes' clock in
-earlier by their internal latency. The parent's router memory is also
-unknown, on a core of about 128,500 um².
+register files of its feature queue) was first run before the port minimums,
+from a lane abstract of the lane's clock-tree stage. After clock-tree
+synthesis its hold repair inserted 12,704 buffers and stopped at the flow's
+buffer limit (RSZ-0060) with 7,153 endpoints still failing hold. The worst
+path ran from the scorer's flop ``sc_mnt_head_wdata[120]`` into a lane's
+``mnt_head_wdata`` at -393 ps WC. The clock reached the lane's ``clk`` pin
+at 899 ps, 315 ps of it on one long wire to a pin near one corner of the
+block, and the lane's model added 371 ps of internal clock latency.
 
-For the next round the lane's ``clk`` pin is fixed at the middle of its
+For the present round the lane's ``clk`` pin is fixed at the middle of its
 right edge (``syn/scorer_hier/hbd_tree_lane/pins.tcl``, read through
 ``IO_CONSTRAINTS``). That edge faces the scorer's middle rows in the R0 and
 the MY lanes alike, so the four clock pins sit beside the middle rows,
-symmetric about the core's centre. The flow's pin-placement step of the lane
-(target ``3_2_place_iop.odb``) placed it on M4 at y = 69.12 um and placed
-the other 3,386 ports around it. The parent's clock tree is built with the
+symmetric about the core's centre. The parent's clock tree is built with the
 flow's own CTS arguments, which keep TritonCTS's insertion-delay handling.
 It reads the lane's internal latency from the ``max_clock_tree_path`` arcs
 that the abstract step writes on ``clk`` and delays the register tree to
 match. The 18 register files share the macros' tree with no latency of
 their own, so the lanes are brought in earlier by only part of their
-internal latency. We keep it that way, because the port minimum delays now
-make the lane repair hold on its own inputs over its internal latency, which
-takes that latency out of its model's input hold times. Bringing the lanes
-in by the whole latency would lengthen the parent's register tree by as
-much, and with it the hold repair of the parent's own inputs, whose buffer
-count is not known. Neither the lane nor the parent has been laid out with
-these settings.
+internal latency.
+
+The lane block with the port minimums grew from 12,658 to 14,562 cells. Its
+global routing stopped twice on a tool error in the incremental route after
+hold repair (GRT-0183, heap underflow during 3D maze routing, on the same
+net both times). The second attempt set ``ROUTING_LAYER_ADJUSTMENT``, which
+has no effect on this platform, because the platform's ``FASTROUTE_TCL``
+sets a layer adjustment of 0.25 at floorplan and the database keeps it. The
+lane's global route now runs with an adjustment of 0.20, set in a pre-route
+hook (``syn/scorer_hier/hbd_tree_lane/grt.tcl``), and routed past the error.
+Its detailed router converged in four passes and 26 minutes with four
+threads and a peak of 10.0 GB, and the whole flow, with the two failed
+attempts, took 67 minutes.
+
+The parent then started from the finished lane's abstract. After clock-tree
+synthesis 3,284 endpoints failed hold, the worst at -697.5 ps WC. The worst
+endpoints that the repair log names are flops that take the parent's inputs
+directly, the maintenance request's spare register (``sc_mnt_spare_*``) and
+the feature queue's write buffer (``wbuf_data_q``). The register
+tree is delayed to match the lanes' internal latency, and the ports' minimum
+delay of 30 ps asks every input path to be padded by all of it. The hold
+repair inserted 29,736 buffers and stopped with -254.9 ps left at
+``sc_mnt_spare_lanes[2]`` (RSZ-0064, unable to repair all hold checks within
+margin), with no setup violation. Detailed placement of those buffers was
+still running after more than an hour when the session's time ran out, so
+the parent has not reached global routing, and its router memory is still
+unknown. This is the port model of `Results`_ at its worst. In a layout of
+the whole block the scorer's inputs come from flops of the feature engine,
+the injector and the model store on the same clock tree, which launch late
+by their own insertion delay. Closing the parent needs an input budget that
+carries the sender's clock latency, or a lane with less internal latency,
+and neither has been tried.
 
 The feature engine's blocks ran two at a time, gated on free memory beside
 the other layouts. Both multipliers routed in under 10 minutes with peaks
