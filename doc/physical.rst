@@ -889,7 +889,7 @@ rebuilds a finished block was not checked.
      -
      -
      -
-     - hold not repaired after clock-tree synthesis (-255 ps WC), unfinished, layout 791c843
+     - stopped in clock-tree synthesis, hold left at -255 ps WC and 12,371 buffers not placed (DPL-0036), layout 791c843
    * - ``features_hier/hbd_mul_wide_24x36``
      - 5,805
      - 0
@@ -1001,9 +1001,11 @@ tree is delayed to match the lanes' internal latency, and the ports' minimum
 delay of 30 ps asks every input path to be padded by all of it. The hold
 repair inserted 29,736 buffers and stopped with -254.9 ps left at
 ``sc_mnt_spare_lanes[2]`` (RSZ-0064, unable to repair all hold checks within
-margin), with no setup violation. Detailed placement of those buffers was
-still running after more than an hour when the session's time ran out, so
-the parent has not reached global routing, and its router memory is still
+margin), with no setup violation. Detailed placement of those buffers then
+ran for about an hour and failed (DPL-0036) on 12,371 instances that it
+could not place within its search window (659 of the 1,000 that the log
+names are hold buffers, the rest logic and flops), so the flow stopped in clock-tree synthesis after 1 h 11 min of that step.
+The parent has not reached global routing, and its router memory is still
 unknown. This is the port model of `Results`_ at its worst. In a layout of
 the whole block the scorer's inputs come from flops of the feature engine,
 the injector and the model store on the same clock tree, which launch late

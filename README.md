@@ -155,7 +155,7 @@ negative at WC or BC. The figures of every run are in `doc/physical.rst`
 | log2, features_flux | default | signed off before the ports' minimum delays, so hold at their ports is not shown |
 | moments_small | small | signed off before the ports' minimum delays, so hold at its ports is not shown, and its run with them was stopped in detailed routing |
 | scorer_hier: hbd_tree_lane block | small | signed off at the current RTL with the ports' minimum delays and the fixed `clk` pin |
-| scorer_hier: hbd_scorer parent | small | hold not repaired after clock-tree synthesis (-255 ps WC at its inputs), unfinished |
+| scorer_hier: hbd_scorer parent | small | stopped in clock-tree synthesis: hold left at -255 ps WC at its inputs, and 12,371 hold buffers could not be placed |
 | features_hier: both hbd_mul_wide blocks | small | signed off before the ports' minimum delays |
 | features_hier: hbd_div and hbd_features_flux blocks | small | stopped unfinished in detailed routing |
 | features_hier: hbd_features parent | small | not run with the final blocks |
@@ -167,7 +167,7 @@ probe or by reasoning, with the document that explains it.
 
 - Hold at the ports with the ports' minimum delays is shown only for the units of the first layout row and the scorer's lane block. `log2`, `features_flux`, `moments_small` and the feature engine's blocks were laid out when every port's minimum delay equalled its maximum (833 ps), under which no hold check at a port can fail, so hold at their ports is not shown, a missed target (physical implementation, Results).
 - Each unit is timed with an ideal clock at its ports, so clock skew between units is not covered, and no port of `hbd_top` is timed on a layout of the whole block. The port model is pessimistic the other way as well: hold repair pads every input path to a flop by the unit's whole clock insertion delay, which added 16,672 buffers to `ensemble` and 15,583 to `recorder` (physical implementation, Results).
-- Release 1.0 is not claimed, because the glue of `hbd_scorer` and `hbd_features` is not yet in a signed-off layout. With the ports' minimum delays the scorer's hierarchical parent pads every input by the lanes' internal clock latency, and its hold repair after clock-tree synthesis left -255 ps WC after 29,736 buffers, a missed target at its second run. The feature engine's divider and flux blocks and its parent have not finished (physical implementation, Hierarchical units).
+- Release 1.0 is not claimed, because the glue of `hbd_scorer` and `hbd_features` is not yet in a signed-off layout. With the ports' minimum delays the scorer's hierarchical parent pads every input by the lanes' internal clock latency, and its hold repair after clock-tree synthesis left -255 ps WC after 29,736 buffers, of which 12,371 could not then be placed, so its flow stopped there, a missed target at its second run. The feature engine's divider and flux blocks and its parent have not finished (physical implementation, Hierarchical units).
 - `make pnr` with the merged rules has been run for `scorer_hier` only, and not to the end of its parent. The feature engine's figures come from a run with its own rules (physical implementation, Hierarchical units).
 - Decision agreement is 99.940 % against a 99.9 % target, a thin margin (verification notes, Accuracy).
 - The default build's lane array and its 16-lane fan-outs are timed only before placement (physical implementation, Timing limits).
