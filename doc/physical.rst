@@ -770,8 +770,11 @@ from scratch at main a2c80a5 with four threads, beside the earlier ``div``
 run. The two flows took 40 to 47 minutes each, with 24 to 32 minutes of
 detailed routing, and ``moments_small`` peaked at 12.2 GB, so the glue logic of ``hbd_moments`` is timed after routing at the
 small build, before the port minimums. Its run with the port minimums
-reached detailed routing and was stopped there, held back to leave memory to
-the scorer's lane block and ``div``.
+reached detailed routing, was held there to leave memory to the scorer's
+lane block and ``div``, and was then run again from its global route with
+four threads. Its first detailed-routing pass ended with 8,982 violations
+after about 20 minutes, and the run was stopped in the second pass when the
+session's time ran out.
 
 ``div`` with the port minimums grew from 41,707 to 45,339 cells. Its flow ran
 with two threads beside three other layouts and was paused for 27 minutes in
